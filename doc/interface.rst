@@ -1,0 +1,391 @@
+Sphene-VPU interface
+====================
+
+``sph_vpu`` is a vector unit shared by the scalar cores of one cluster. Each
+core owns one context and talks to it through its own issue and completion
+channels. The block is configured through one APB4 slave and reaches memory
+through AXI4 masters on the same clock. Types and widths below are those of
+``sph_pkg``. The large build has 4 contexts and 2 AXI ports, the small build
+2 contexts and 1 port.
+
+Clock and reset
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``clk_i``
+     - in
+     - Single clock, 400 MHz target. Every port is sampled on its rising edge.
+   * - ``rst_ni``
+     - in
+     - Active-low asynchronous reset. Deassertion must be synchronous to
+       ``clk_i``.
+
+While ``rst_ni`` is low, every ready and valid output is low, so no port
+accepts or starts a transfer. Reset returns every context, queue, counter and
+configuration register to its reset value: all instructions in flight are
+discarded without a response, and transfers that were open on AXI are
+abandoned. The environment must reset the AXI slaves and the cores together
+with the block. Every port may start a transfer in the first cycle after
+``rst_ni`` is high. Vector register contents are undefined after reset.
+
+Core issue channel
+------------------
+
+One channel per context ``c``, indexed by ``c`` in each packed array.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Description
+   * - ``core_vpu_issue_valid_i[c]``
+     - in
+     - An instruction is offered.
+   * - ``core_vpu_issue_i[c]``
+     - in
+     - ``core_issue_t``: ``insn`` (32-bit instruction word), ``rs1``,
+       ``rs2`` (64-bit integer operands), ``fscalar`` (64-bit FP operand,
+       NaN-boxed for FP32), ``frm`` (dynamic rounding mode), ``tag``
+       (8-bit core tag returned on completion).
+   * - ``vpu_core_issue_ready_o[c]``
+     - out
+     - The context accepts the instruction in this cycle.
+   * - ``vpu_core_vl_valid_o[c]``
+     - out
+     - Pulses for one cycle, in the cycle after a ``vsetvli``,
+       ``vsetivli`` or ``vsetvl`` was accepted.
+   * - ``vpu_core_vl_o[c]``
+     - out
+     - The new vl, zero-extended, valid with ``vpu_core_vl_valid_o``.
+
+An instruction is accepted on a rising edge where valid and ready are both
+high. The payload must be stable while valid is high and ready is low, and
+valid may not be withdrawn before acceptance. The core sends only vector
+instructions (OP-V, the vector loads and stores of LOAD-FP and STORE-FP, and
+CSR instructions naming a vector CSR). Operands are the values the scalar core
+read when it issued the instruction: ``rs1`` is the base address of a memory
+access, the scalar of a ``.vx`` form or the AVL of ``vsetvli``, ``rs2`` is the
+stride of a strided access or the vtype of ``vsetvl``, and ``fscalar`` is the
+scalar of a ``.vf`` form. ``frm`` is used when the instruction's rounding mode
+is dynamic.
+
+``vsetvl``, ``vsetvli`` and ``vsetivli`` take effect at acceptance. Their vl
+follows on ``vpu_core_vl_o`` in the next cycle, so the core can write the
+destination register without waiting for older vector work. vl is computed as
+``min(AVL, VLMAX)``. A vtype the block does not support (SEW other than 32 or
+64, reserved LMUL, fractional LMUL, a reserved bit set) sets vill and returns
+vl 0. With ``rs1 = x0`` and ``rd != x0`` AVL is taken as VLMAX, and with both
+``x0`` vl is kept.
+
+A context whose enable bit is clear keeps its ready low.
+
+Completion channel
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Description
+   * - ``vpu_core_cmpl_valid_o[c]``
+     - out
+     - A completion response is offered.
+   * - ``vpu_core_cmpl_o[c]``
+     - out
+     - ``core_cmpl_t``, fields below.
+   * - ``core_vpu_cmpl_ready_i[c]``
+     - in
+     - The core takes the response in this cycle.
+   * - ``core_vpu_trap_ack_i[c]``
+     - in
+     - One-cycle pulse after the core has taken a trap response.
+   * - ``vpu_core_error_o[c]``
+     - out
+     - High while the context's imprecise store error status is set.
+   * - ``vpu_irq_o``
+     - out
+     - High while any context has its error status and interrupt enable set.
+
+.. list-table:: ``core_cmpl_t`` fields
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``tag``
+     - The core tag of the instruction.
+   * - ``trap``
+     - The instruction trapped. ``cause`` and ``vstart`` are valid.
+   * - ``cause``
+     - 2 illegal instruction, 4 load address misaligned, 5 load access
+       fault, 6 store address misaligned, 7 store access fault.
+   * - ``vstart``
+     - Element at which a memory access trapped. 0 for other traps.
+   * - ``scalar``
+     - Result of ``vmv.x.s``, ``vfmv.f.s``, ``vcpop.m``, ``vfirst.m`` and of
+       a vector CSR read. 0 otherwise.
+   * - ``vl_valid``, ``vl``
+     - New vl of a fault-only-first load that trimmed it.
+   * - ``fflags``
+     - FP exception flags accrued by the instruction (NV, DZ, OF, UF, NX).
+   * - ``store_err``
+     - An imprecise store error was raised for this context since the
+       previous response.
+
+Every accepted instruction gets exactly one response, in program order, when
+it commits or traps. This includes ``vsetvl`` forms and CSR accesses. The
+response holds valid and payload until it is taken.
+
+When an instruction traps, its response carries ``trap``, and every younger
+instruction of the context that was already accepted is discarded without a
+response. Elements below ``vstart`` of a trapping load or store have been
+written, later elements are untouched, and the destination registers keep
+their old values there. The context then holds its issue ready low until it
+sees ``core_vpu_trap_ack_i``. The core resumes by reissuing from the trapping
+instruction, with the vector CSRs as the trap left them.
+
+Vector CSRs
+-----------
+
+``csrrw``, ``csrrs``, ``csrrc`` and their immediate forms naming ``vstart``
+(0x008), ``vl`` (0xC20), ``vtype`` (0xC21) and ``vlenb`` (0xC22) are sent on
+the issue channel. The old value returns in ``scalar``. Only ``vstart`` is
+writable. The fixed-point CSRs ``vxsat``, ``vxrm`` and ``vcsr`` are not
+implemented and trap as illegal instructions. Writes to read-only CSRs trap
+as illegal instructions.
+
+Instruction subset
+------------------
+
+SEW is 32 or 64 and LMUL 1, 2, 4 or 8. Tail and mask policy are undisturbed
+whatever ``vta`` and ``vma`` say. The supported instructions are listed in
+the microarchitecture guide. Everything else traps as an illegal instruction
+at commit, in program order.
+
+Configuration port
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Description
+   * - ``apb_vpu_req_i``
+     - in
+     - ``apb_req_t``: ``psel``, ``penable``, ``pwrite``, ``paddr`` (12 bits),
+       ``pwdata``, ``pstrb``, ``pprot``.
+   * - ``vpu_apb_rsp_o``
+     - out
+     - ``apb_rsp_t``: ``pready``, ``prdata``, ``pslverr``.
+
+The slave follows APB4. It answers every access in its access phase with
+``pready`` high, with no wait states. Byte strobes are honoured on every
+writable register. An access to an unmapped address reads 0, ignores writes
+and sets ``pslverr``. The register map is in `Registers`_.
+
+Memory ports
+------------
+
+Port ``p`` of ``NumPorts`` is one AXI4 master with 48-bit addresses and
+512-bit data, indexed by ``p`` in each packed array.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Type
+     - Notes
+   * - ``vpu_mem_ar_valid_o``, ``vpu_mem_ar_o``, ``mem_vpu_ar_ready_i``
+     - ``axi_ar_t``
+     - ``id`` is ``$clog2(read trackers)`` bits: 7 in the large build,
+       6 in the small build.
+   * - ``mem_vpu_r_valid_i``, ``mem_vpu_r_i``, ``vpu_mem_r_ready_o``
+     - ``axi_r_t``
+     - ``resp`` OKAY, SLVERR or DECERR.
+   * - ``vpu_mem_aw_valid_o``, ``vpu_mem_aw_o``, ``mem_vpu_aw_ready_i``
+     - ``axi_aw_t``
+     - ``id`` is ``$clog2(write trackers)`` bits: 6 in the large build,
+       5 in the small build.
+   * - ``vpu_mem_w_valid_o``, ``vpu_mem_w_o``, ``mem_vpu_w_ready_i``
+     - ``axi_w_t``
+     - W beats follow AW in AW order.
+   * - ``mem_vpu_b_valid_i``, ``mem_vpu_b_i``, ``vpu_mem_b_ready_o``
+     - ``axi_b_t``
+     -
+
+Every transaction is an INCR burst of 64-byte beats (``size`` 6) of 1 to 4
+beats, aligned to 64 bytes, that stays inside one 256-byte chunk. A 64-byte
+line at address ``a`` always goes to port ``(a / 256) mod NumPorts``.
+``cache`` is 0b0011 and ``prot`` is 0b010 (non-secure, unprivileged, data).
+Read responses may return in any order across IDs. IDs in flight are unique
+per port and channel, so the slave may reorder freely. The block issues no
+exclusive or locked accesses. Write strobes name exactly the bytes written,
+and an all-masked store produces no transaction. The block always accepts R
+and B beats, but a slave must not rely on it.
+
+Memory ordering
+---------------
+
+Within one context, vector loads and stores take effect in program order: a
+load returns the data of every older store of its context to the same bytes,
+and a store overwrites every older access of its context. Within one store
+instruction the highest-numbered element wins where two elements write the
+same bytes. Stores write memory only after they commit. A fence completes
+when every older load of its context has its data and every older store its
+last B response. Between contexts the order is free: the block adds no
+ordering between accesses of different contexts, and a request never carries
+bytes of two contexts.
+
+Every element must lie wholly inside its context's window
+``[base, bound)`` and be aligned to its EEW. An element that does not makes
+the instruction trap at that element, and no element at or past it is
+requested. A read response with SLVERR or DECERR makes the load trap at the
+lowest element served by that beat. A B response with SLVERR or DECERR on a
+committed store sets the context's imprecise error status and address,
+raises ``vpu_core_error_o[c]`` and sets ``store_err`` on its next response.
+
+Registers
+---------
+
+Global registers sit at offsets below 0x100. Context ``c`` has a block of
+registers at ``0x100 + 0x80 * c``. All registers are 32 bits.
+
+.. list-table:: Global registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ID
+     - RO
+     - 0x53504856
+     - Block identifier.
+   * - 0x004
+     - BUILD
+     - RO
+     - build
+     - [3:0] contexts, [7:4] lane groups, [11:8] lanes per group,
+       [15:12] AXI ports, [31:16] VLEN.
+   * - 0x008
+     - IRQ_STATUS
+     - RO
+     - 0
+     - Bit ``c`` is context ``c``'s error status and interrupt enable.
+
+.. list-table:: Context registers, offset within the context's block
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x00
+     - CTRL
+     - RW
+     - 0
+     - [0] enable, [1] interrupt enable.
+   * - 0x04
+     - ARB
+     - RW
+     - 0x0000_2001
+     - [3:0] weight (0 reads as 1), [15:8] burst credit.
+   * - 0x08
+     - WIN_BASE_LO
+     - RW
+     - 0
+     - Window base [31:0].
+   * - 0x0C
+     - WIN_BASE_HI
+     - RW
+     - 0
+     - Window base [47:32] in [15:0].
+   * - 0x10
+     - WIN_BOUND_LO
+     - RW
+     - 0
+     - Window bound [31:0] (exclusive).
+   * - 0x14
+     - WIN_BOUND_HI
+     - RW
+     - 0
+     - Window bound [47:32] in [15:0].
+   * - 0x18
+     - PREG
+     - RW
+     - 16 (large), 32 (small)
+     - [5:0] cap on shared physical registers.
+   * - 0x1C
+     - RS
+     - RW
+     - min 2, cap 8 (large), min 2, cap 12 (small)
+     - [4:0] minimum RS entries per bank, [12:8] cap on shared entries.
+   * - 0x20
+     - RDTRK
+     - RW
+     - min 8, cap 96 (large), min 8, cap 48 (small)
+     - [7:0] minimum read trackers per port, [15:8] cap on shared ones.
+   * - 0x24
+     - WRTRK
+     - RW
+     - min 4, cap 48 (large), min 4, cap 24 (small)
+     - [6:0] minimum write trackers per port, [14:8] cap.
+   * - 0x28
+     - SDB
+     - RW
+     - min 3, cap 13 (large), min 3, cap 5 (small)
+     - [4:0] minimum store data slots, [12:8] cap.
+   * - 0x30
+     - ELEMOPS_LO
+     - RO
+     - 0
+     - Committed element-operations [31:0].
+   * - 0x34
+     - ELEMOPS_HI
+     - RO
+     - 0
+     - Committed element-operations [63:32].
+   * - 0x38
+     - DSTALL
+     - RO
+     - 0
+     - Cycles with a micro-op waiting at rename and none dispatched.
+   * - 0x3C
+     - MSTALL
+     - RO
+     - 0
+     - Cycles with a memory request of the context waiting for a tracker.
+   * - 0x40
+     - ERR_STATUS
+     - RW1C
+     - 0
+     - [0] imprecise store error.
+   * - 0x44
+     - ERR_ADDR_LO
+     - RO
+     - 0
+     - Address [31:0] of the first failing write after the status was clear.
+   * - 0x48
+     - ERR_ADDR_HI
+     - RO
+     - 0
+     - Address [47:32] in [15:0].
+
+A write that would make the sum of enabled contexts' minimums exceed a
+resource, or sets a read-tracker minimum below 8 or a store-slot minimum below
+3 on an enabled context, is refused with ``pslverr`` and leaves the register
+unchanged. A changed minimum or cap applies to allocations after the write.
+A context already above a new limit allocates no more until it is below it.
+Changing a window while the context has memory work in flight is allowed, and
+each element is checked against the window in force when its address is
+generated.

@@ -1,0 +1,302 @@
+Sphene-VPU microarchitecture
+============================
+
+Sphene-VPU renames vector instructions per context, cracks them into one
+micro-op per vector register, and executes the micro-ops out of order on the
+lane groups, the cross-lane unit (XLU) and the load-store queue (LSQ). A
+reorder buffer per context commits them in order. This guide describes the
+units and the channels between them. Every type named here is in ``sph_pkg``,
+and every port in the unit modules uses the name
+``source_destination_meaning``.
+
+Builds
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Large
+     - Small
+   * - Contexts (``NumCtx``)
+     - 4
+     - 2
+   * - Lane groups x lanes (``NumLg`` x ``LanesPerLg``)
+     - 4 x 4
+     - 2 x 2
+   * - VLEN
+     - 4096
+     - 1024
+   * - Physical registers
+     - 4 x 40 private + 32 shared
+     - 2 x 40 private + 32 shared
+   * - AXI ports, read and write trackers per port
+     - 2, 128, 64
+     - 1, 64, 32
+   * - Store data slots
+     - 16
+     - 8
+
+The build is chosen by the file list: ``rtl/sph_vpu_small.f`` defines
+``SPH_BUILD_SMALL`` before the package. Both builds have 4 rows per vector
+register, 16 RS entries per bank, a ROB of 32 micro-ops and an instruction
+queue of 16 per context.
+
+Physical registers ``40c`` to ``40c+39`` are context ``c``'s private
+registers, and ``SharedBase`` (``40 x NumCtx``) to ``SharedBase+31`` are
+shared. At reset architectural register ``v`` of context ``c`` maps to
+physical register ``40c+v``.
+
+Register layout
+---------------
+
+Byte ``b`` of a vector register is held in row ``b / (8 x NumLanes)`` and
+lane ``(b / 8) mod NumLanes``. Lane ``l`` belongs to lane group
+``l / LanesPerLg``. A lane group's slice of one row is ``LgRowW`` bits, lane
+0 of the group in the low word. Within a slice, 32-bit half ``h`` is bit
+range ``[32h +: 32]``, which is lane ``h / 2``'s low (even ``h``) or high
+(odd ``h``) half. ``lg_halves_t`` has one bit per half. An element of SEW 64
+covers two halves, and an element of SEW 32 covers one.
+
+For SEW 64, element ``i`` of register ``u`` of a group is element
+``i + u x VLEN / 64`` of the instruction, and it sits in row
+``i / NumLanes``, lane ``i mod NumLanes``. For SEW 32 element ``i`` sits in
+row ``i / (2 x NumLanes)``, lane ``(i / 2) mod NumLanes``, half ``i mod 2``.
+Mask bit ``i`` of v0 is bit ``i mod 8`` of byte ``i / 8``, so the mask of any
+micro-op lies in row 0 of v0.
+
+Micro-ops
+---------
+
+An instruction with LMUL ``m`` is cracked into ``m`` micro-ops (``uop_t``),
+one per destination register, numbered by ``uop_idx``. ``uop_last`` marks the
+last. Each carries the physical registers it reads (``vs1``, ``vs2``,
+``vs3``, each with a valid bit), its destination ``vd``, and the old
+destination ``old_vd`` when some element of the new register may be left
+unwritten (tail, prestart, masked-off or faulting elements). ``body_start``
+and ``body_end`` give the body as element numbers within this register,
+``[body_start, body_end)``, after vstart and vl are applied. ``scalar`` is the
+``.vx``, ``.vi`` or ``.vf`` operand, sign-extended as the instruction needs.
+
+Operand roles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - ``vs1``
+     - ``vs2``
+     - ``vs3``
+   * - ``.vv`` arithmetic
+     - vs1
+     - vs2
+     - old vd, when ``old_valid``
+   * - ``.vx``, ``.vi``, ``.vf`` arithmetic
+     - unused
+     - vs2
+     - old vd, when ``old_valid``
+   * - multiply-add and FMA
+     - vs1 (unused for ``.vx``/``.vf``)
+     - vs2
+     - vd (accumulator, also the old vd)
+   * - unit-stride and strided load
+     - unused
+     - unused
+     - old vd, when ``old_valid``
+   * - store
+     - unused
+     - unused
+     - store data register
+   * - ``vmv.x.s``, ``vfmv.f.s``
+     - unused
+     - vs2
+     - unused
+
+The micro-op is placed on ``issue_all_uop`` with one valid per receiver:
+``issue_rs_valid`` (every RS bank), ``issue_lsq_valid`` and
+``issue_xlu_valid``. Rename sends at most one micro-op per cycle and sends it
+only when every receiver it needs is ready for that context, so the
+receivers never refuse a valid. In the same cycle ``issue_ctu_alloc`` writes
+the ROB entry at ``ctu_issue_rob_tail[ctx]`` and ``issue_lg_alloc`` clears
+every row-ready bit of the new ``vd`` in every lane group.
+
+.. list-table:: Receivers by micro-op class
+   :header-rows: 1
+
+   * - Class
+     - RS banks
+     - LSQ
+     - XLU
+     - CTU waits for
+   * - element-wise arithmetic, unmasked
+     - yes
+     -
+     -
+     - every lane group
+   * - element-wise arithmetic, masked
+     - yes
+     -
+     - yes (``OpMaskDist`` job)
+     - every lane group
+   * - load
+     - yes (copy rows)
+     - yes
+     - when masked
+     - every lane group and the LSQ
+   * - store
+     - yes (transfer rows)
+     - yes
+     - when masked
+     - the LSQ
+   * - fence
+     -
+     - yes
+     -
+     - the LSQ
+   * - ``vmv.x.s`` and other XLU work
+     -
+     -
+     - yes
+     - the XLU
+   * - ``vset*``, CSR, illegal, dropped
+     -
+     -
+     -
+     - nothing, complete at allocation
+
+A masked micro-op sent to both the RS banks and the XLU carries
+``op`` of its own class. The XLU treats any micro-op with ``masked`` set and
+``fu`` other than ``FuXlu`` as a mask distribution job.
+
+Memory descriptors
+------------------
+
+Decode sends every vector memory instruction and fence to the LSQ on
+``issue_lsq_desc[ctx]`` (``mem_desc_t``) in program order, before rename.
+The LSQ allocates a memory-order queue entry and returns its index on
+``lsq_issue_moq_tail[ctx]`` in the same cycle; decode copies it into every
+micro-op of the instruction as ``moq``. ``early`` is set for unmasked
+unit-stride and strided loads, which the LSQ may start at once. Their data
+waits in the read trackers until the micro-ops are dispatched.
+``lsq_issue_sdb_credit[ctx]`` is the number of store data slots (0 to 7,
+saturated) the context can take now, and rename sends a store only when the
+credit covers it (1 slot, or 2 or 3 for an indexed store).
+
+Row steps and wake-up
+---------------------
+
+Each lane group holds a scoreboard of one ready bit per physical register and
+row, output on ``lg_all_ready``. ``issue_lg_alloc`` clears the four bits of a
+new destination. A ``row_evt_t`` on ``lg_rs_evt`` sets one bit in the cycle
+after it is shown. Events are raised only by the lane group: when an
+arithmetic row, a load's copy row or an XLU write lands in the VRF. A lane
+group's events and scoreboard cover its own slice only.
+
+An RS bank takes every micro-op dispatched with ``issue_rs_valid``. At
+dispatch it takes its ready bits from ``lg_rs_ready`` and from the events
+shown in the same cycle. It then issues the micro-op's four rows in order,
+each when exactly the rows it reads are ready:
+
+* arithmetic: row ``r`` of every valid source, and the mask bits, once
+  delivered on ``xlu_all_mask`` for a masked micro-op;
+* load copy row ``r``: the LSQ's ``row_post_t`` for row ``r`` and row ``r``
+  of ``old_vd`` when ``old_valid``;
+* store transfer row ``r``: row ``r`` of ``vs3``.
+
+Each cycle a bank offers one arithmetic step on ``rs_lg_op`` (``lg_op_t``)
+and one transfer step on ``rs_lg_xfer`` (``lg_xfer_t``). A step moves when
+the lane group's ready is high. A load copy row is an arithmetic step with
+``op = OpCopy``, ``vs2`` equal to the new ``vd`` and ``vs3`` the old one.
+
+``lg_op_t.active`` says which halves take the result. Every other half takes
+``vs3`` (the old destination), so the lane group always writes whole words:
+``out[h] = active[h] ? result[h] : vs3[h]``. ``rd_vs3`` is set whenever
+``active`` is not all ones. For ``OpCopy`` the result is ``vs2`` and
+``active`` is the set of halves the LSQ delivered. The bank computes
+``active`` from the body range, the mask bits and, for copy rows, the
+delivered set.
+
+A row step with ``last`` set is the micro-op's fourth row in that lane
+group. When its write lands, the lane group reports ``lg_ctu_done`` with the
+FP flags accrued over the micro-op's four rows. Transfer rows report nothing
+to the CTU.
+
+Transfers and loads
+-------------------
+
+A transfer step reads row ``row`` of ``src`` and sends it on ``lg_lsq_xfer``
+(``xfer_data_t``), with ``ctx``, ``rob``, ``kind`` and ``last`` copied. The
+LSQ always accepts transfer data.
+
+Load data reaches the VRF on ``lsq_lg_wr`` (``vrf_wr_t``), one row slice per
+cycle per lane group, with a valid/ready handshake. Only the halves in
+``half_en`` are written. The lane group merges a partial word by
+read-modify-write. A write accepted in cycle ``t`` is seen by every read the
+lane group starts after cycle ``t``. When every element of a row slice has
+been delivered or cut (tail, mask, fault), the LSQ sends one ``row_post_t``
+for that row to the lane group's RS bank, with ``delivered`` the halves it
+wrote, and only after the last write of that row was accepted. The LSQ sends
+exactly one post per load micro-op, row and lane group.
+
+Completion, commit and flush
+----------------------------
+
+The CTU holds a ROB of 32 micro-ops per context. An entry waits for the
+reports named by ``wait_lg`` (one ``lg_done_t`` from every lane group),
+``wait_lsq`` (``lsq_done_t``) and ``wait_xlu`` (``xlu_done_t``). An entry
+with none set is complete when allocated. Each context commits at most one
+micro-op per cycle and shows it on ``ctu_all_commit[ctx]``. Rename then
+updates its committed RAT and frees ``old_vd`` to the list it came from. The
+completion response is sent when the instruction's ``last`` micro-op
+commits.
+
+An LSQ report with ``fault`` set makes the micro-op trap when it reaches the
+head. A ROB entry allocated with ``trap`` set (illegal instruction) traps
+likewise. The CTU then shows ``ctu_all_flush`` for one cycle with the
+context's committed vtype, vl and vill and the new vstart, and increments the
+context's epoch on ``ctu_all_epoch`` in the same edge. Every unit drops the
+context's work whose epoch differs from the current one, and rename restores
+the RAT and free lists from the committed copy. Nothing of another context is
+touched.
+
+Reports carry the epoch of their micro-op. The CTU ignores reports whose
+epoch is not the context's current one.
+
+Cross-lane unit
+---------------
+
+The XLU reads a row slice from every lane group with ``xlu_lg_rd``, sent to
+all lane groups at once when each shows ``lg_xlu_rd_ready``. Each lane
+group returns the data on ``lg_xlu_rdata`` with ``lg_xlu_rdata_valid``, in
+order, some fixed number of cycles later. The XLU reads a row only when it
+is ready in every lane group's scoreboard. It writes with ``xlu_lg_wr`` and
+a valid/ready handshake.
+
+For a masked micro-op the XLU reads row 0 of ``v0`` and broadcasts the
+micro-op's mask bits on ``xlu_all_mask`` (``ctx``, ``rob`` and the bits of
+elements ``uop_idx x VLEN / SEW`` onward of the instruction, element 0 of the
+register in bit 0). RS banks and the LSQ take their slice.
+
+For ``vmv.x.s`` and ``vfmv.f.s`` the XLU reads row 0 of ``vs2`` and reports
+element 0 (sign-extended at SEW 32 for ``vmv.x.s``, NaN-boxed for
+``vfmv.f.s``) on ``xlu_ctu_done.scalar``.
+
+Sorter
+------
+
+The LSQ sends groups of up to 16 element addresses (``isc_in_t``) to the
+sorter, one group per cycle with a valid/ready handshake. The sorter orders
+them by address, ten compare-exchange layers deep, one per stage, and returns
+``isc_out_t``: the valid elements in ascending address order in
+``slots[0..]``, each with its element number. ``line_head`` marks the first
+slot of every 64-byte line, and its ``line_members`` has one bit per slot of
+that line. For a store group, a slot whose address equals a later slot's
+address and whose element number is lower has ``dup_drop`` set and is left
+out of ``line_members``. ``min_addr`` and ``max_addr`` are the lowest and
+highest valid addresses. A group never mixes contexts.
+
+Lane group latencies
+--------------------
+
+``LatAlu``, ``LatMul``, ``LatFma`` and ``LatFmisc`` in ``sph_pkg`` are the
+nominal cycles from a step's acceptance to its VRF write.

@@ -1,0 +1,12 @@
++define+SPH_BUILD_SMALL
+rtl/sph_pkg.sv
+rtl/sph_wdrr_arb.sv
+rtl/sph_issue.sv
+rtl/sph_rs_bank.sv
+rtl/sph_lane_group.sv
+rtl/sph_xlu.sv
+rtl/sph_isc.sv
+rtl/sph_lsq.sv
+rtl/sph_ctu.sv
+rtl/sph_cfg.sv
+rtl/sph_vpu.sv
