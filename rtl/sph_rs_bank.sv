@@ -3,8 +3,9 @@
 module sph_rs_bank
   import sph_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
+    input logic   clk_i,
+    input logic   rst_ni,
+    input lg_id_t lg_id_i,
 
     input ctx_cfg_t [NumCtx-1:0] cfg_all_ctx_i,
     input flush_t                ctu_all_flush_i,

@@ -146,6 +146,7 @@ module sph_vpu
     sph_rs_bank u_rs_bank (
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
+        .lg_id_i           (lg_id_t'(g)),
         .cfg_all_ctx_i     (cfg_all_ctx),
         .ctu_all_flush_i   (ctu_all_flush),
         .ctu_all_epoch_i   (ctu_all_epoch),
