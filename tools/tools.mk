@@ -1,0 +1,16 @@
+# Tool commands of the flow
+
+# Simulator
+SIM_NAME := poppy
+SIM_VERSION_CMD := poppy --version
+SIM_RUN = poppy sim --top sph_tb --cache $(2) --two-state=random:$(1) --two-state-module sph_vpu --seed $(1)
+
+# Synthesis front end used as the chip-rules elaboration check
+ELAB_CMD = gatesyn lint --top sph_vpu --rules chip --no-latches --portable
+ELAB_MODELS_FLAG = --ours
+
+# Synthesis
+SYN_NAME := gatesyn
+SYN_VERSION_CMD := gatesyn --version
+
+TOOLS_REQUIRED := poppy gatesyn
