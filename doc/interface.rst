@@ -31,7 +31,8 @@ configuration register to its reset value: all instructions in flight are
 discarded without a response, and transfers that were open on AXI are
 abandoned. The environment must reset the AXI slaves and the cores together
 with the block. Every port may start a transfer in the first cycle after
-``rst_ni`` is high. Vector register contents are undefined after reset.
+``rst_ni`` is high. After reset every context has vill set, vl 0 and
+vstart 0, and its vector register contents are undefined.
 
 Core issue channel
 ------------------
@@ -343,7 +344,7 @@ registers at ``0x100 + 0x80 * c``. All registers are 32 bits.
    * - 0x28
      - SDB
      - RW
-     - min 3, cap 13 (large), min 3, cap 5 (small)
+     - min 3, cap 29 (large), min 3, cap 5 (small)
      - [4:0] minimum store data slots, [12:8] cap.
    * - 0x30
      - ELEMOPS_LO

@@ -33,8 +33,8 @@ Builds
    * - AXI ports, read and write trackers per port
      - 2, 128, 64
      - 1, 64, 32
-   * - Store data slots
-     - 16
+   * - Store data slots (one register each)
+     - 32
      - 8
 
 The build is chosen by the file list: ``rtl/sph_vpu_small.f`` defines

@@ -25,7 +25,7 @@ package sph_pkg;
   localparam int NumPorts = Small ? 1 : 2;
   localparam int NumRdTrk = Small ? 64 : 128;
   localparam int NumWrTrk = Small ? 32 : 64;
-  localparam int NumSdbSlots = Small ? 8 : 16;
+  localparam int NumSdbSlots = Small ? 8 : 32;
 
   // Sizes common to both builds
   localparam int RowsPerReg = 4;
