@@ -1,0 +1,1310 @@
+// Sphene-VPU reference model
+
+package sph_ref_pkg;
+
+  import sph_pkg::*;
+
+  import "DPI-C" function longint unsigned sph_ref_fp_addsub(
+    input longint unsigned a,
+    input longint unsigned b,
+    input int subtract,
+    input int sew64,
+    input int frm,
+    output int flags
+  );
+
+  // Result of one instruction
+  typedef struct {
+    bit vl_valid;
+    longint unsigned vl;
+    bit trap;
+    int unsigned cause;
+    int unsigned vstart;
+    longint unsigned scalar;
+    bit fof_vl_valid;
+    int unsigned fof_vl;
+    bit [4:0] fflags;
+    bit scalar_known;
+    bit fflags_known;
+  } sph_ref_result_t;
+
+  // Major opcodes
+  localparam bit [6:0] OpcodeOpV = 7'b1010111;
+  localparam bit [6:0] OpcodeLoadFp = 7'b0000111;
+  localparam bit [6:0] OpcodeStoreFp = 7'b0100111;
+  localparam bit [6:0] OpcodeSystem = 7'b1110011;
+
+  // OP-V funct3
+  localparam bit [2:0] Opivv = 3'b000;
+  localparam bit [2:0] Opfvv = 3'b001;
+  localparam bit [2:0] Opmvv = 3'b010;
+  localparam bit [2:0] Opivi = 3'b011;
+  localparam bit [2:0] Opivx = 3'b100;
+  localparam bit [2:0] Opfvf = 3'b101;
+  localparam bit [2:0] Opmvx = 3'b110;
+  localparam bit [2:0] Opcfg = 3'b111;
+
+  // OP-V funct6
+  localparam bit [5:0] F6Add = 6'b000000;
+  localparam bit [5:0] F6Sub = 6'b000010;
+  localparam bit [5:0] F6Rsub = 6'b000011;
+  localparam bit [5:0] F6And = 6'b001001;
+  localparam bit [5:0] F6Or = 6'b001010;
+  localparam bit [5:0] F6Xor = 6'b001011;
+  localparam bit [5:0] F6Wxunary0 = 6'b010000;
+  localparam bit [5:0] F6Mul = 6'b100101;
+  localparam bit [5:0] F6Frsub = 6'b100111;
+
+  // Vector CSR addresses
+  localparam bit [11:0] CsrVstart = 12'h008;
+  localparam bit [11:0] CsrVxsat = 12'h009;
+  localparam bit [11:0] CsrVxrm = 12'h00A;
+  localparam bit [11:0] CsrVcsr = 12'h00F;
+  localparam bit [11:0] CsrVl = 12'hC20;
+  localparam bit [11:0] CsrVtype = 12'hC21;
+  localparam bit [11:0] CsrVlenb = 12'hC22;
+
+  localparam int VlenBytes = Vlen / 8;
+  localparam int NumVregs = 32;
+
+  // Element operations
+  typedef enum {
+    AluAdd,
+    AluSub,
+    AluRsub,
+    AluAnd,
+    AluOr,
+    AluXor,
+    AluFadd,
+    AluFsub,
+    AluFrsub
+  } sph_ref_alu_e;
+
+  // Memory access forms
+  typedef enum {
+    AccessUnit,
+    AccessStrided,
+    AccessIndexed,
+    AccessWhole,
+    AccessMask,
+    AccessFirstFault
+  } sph_ref_access_e;
+
+  class sph_ref_model;
+
+    // Masked, strided-store, fault-only-first, indexed, whole-register and
+    // mask loads and stores decode as illegal while this bit is clear,
+    // because the design does not build them yet.
+    bit mem_extended_legal;
+
+    int num_ctx;
+
+    protected bit ctx_vill[];
+    protected bit [7:0] ctx_vtype[];
+    protected longint unsigned ctx_vl[];
+    protected int unsigned ctx_vstart[];
+    protected longint unsigned win_base[];
+    protected longint unsigned win_bound[];
+
+    protected byte unsigned vrf_data[];
+    protected bit vrf_known[];
+
+    protected byte unsigned mem_data[longint unsigned];
+    protected bit mem_valid[longint unsigned];
+
+    function new();
+      num_ctx = NumCtx;
+      mem_extended_legal = 1'b0;
+      ctx_vill = new[num_ctx];
+      ctx_vtype = new[num_ctx];
+      ctx_vl = new[num_ctx];
+      ctx_vstart = new[num_ctx];
+      win_base = new[num_ctx];
+      win_bound = new[num_ctx];
+      vrf_data = new[num_ctx * NumVregs * VlenBytes];
+      vrf_known = new[num_ctx * NumVregs * VlenBytes];
+      foreach (win_base[c]) begin
+        win_base[c]  = 0;
+        win_bound[c] = 0;
+      end
+      reset();
+    endfunction
+
+    // Windows and memory are kept, like the memory and the configuration
+    // the testbench writes again after a reset.
+    function void reset();
+      for (int c = 0; c < num_ctx; c++) begin
+        ctx_vill[c] = 1'b1;
+        ctx_vtype[c] = 8'h00;
+        ctx_vl[c] = 0;
+        ctx_vstart[c] = 0;
+      end
+      foreach (vrf_data[i]) begin
+        vrf_data[i]  = 8'h00;
+        vrf_known[i] = 1'b0;
+      end
+    endfunction
+
+    function void set_window(int ctx, longint unsigned base, longint unsigned bound);
+      win_base[ctx]  = base;
+      win_bound[ctx] = bound;
+    endfunction
+
+    // Memory
+    function void mem_write(longint unsigned addr, byte unsigned data);
+      mem_data[addr]  = data;
+      mem_valid[addr] = 1'b1;
+    endfunction
+
+    function byte unsigned mem_read(longint unsigned addr);
+      if (mem_data.exists(addr)) return mem_data[addr];
+      return 8'h00;
+    endfunction
+
+    function bit mem_known(longint unsigned addr);
+      if (mem_valid.exists(addr)) return mem_valid[addr];
+      return 1'b0;
+    endfunction
+
+    function bit mem_touched(longint unsigned addr);
+      return mem_data.exists(addr);
+    endfunction
+
+    function void mem_touched_addrs(ref longint unsigned addrs[$]);
+      addrs.delete();
+      foreach (mem_data[addr]) addrs.push_back(addr);
+    endfunction
+
+    function void mem_clear();
+      mem_data.delete();
+      mem_valid.delete();
+    endfunction
+
+    // Architectural state
+    function longint unsigned get_vl(int ctx);
+      return ctx_vl[ctx];
+    endfunction
+
+    function int unsigned get_vstart(int ctx);
+      return ctx_vstart[ctx];
+    endfunction
+
+    function bit get_vill(int ctx);
+      return ctx_vill[ctx];
+    endfunction
+
+    function bit [7:0] get_vtype(int ctx);
+      return ctx_vtype[ctx];
+    endfunction
+
+    function int get_sew(int ctx);
+      return 8 << ctx_vtype[ctx][5:3];
+    endfunction
+
+    function int get_lmul(int ctx);
+      return 1 << ctx_vtype[ctx][2:0];
+    endfunction
+
+    function longint unsigned get_vlmax(int ctx);
+      if (ctx_vill[ctx]) return 0;
+      return longint'(Vlen / get_sew(ctx)) * get_lmul(ctx);
+    endfunction
+
+    function byte unsigned vreg_byte(int ctx, int vreg, int index);
+      return vrf_data[vrf_index(ctx, vreg, index)];
+    endfunction
+
+    function bit vreg_known(int ctx, int vreg, int index);
+      return vrf_known[vrf_index(ctx, vreg, index)];
+    endfunction
+
+    function void vreg_write_byte(int ctx, int vreg, int index, byte unsigned data);
+      vrf_data[vrf_index(ctx, vreg, index)]  = data;
+      vrf_known[vrf_index(ctx, vreg, index)] = 1'b1;
+    endfunction
+
+    // Element access within a register group
+    protected function int vrf_index(int ctx, int vreg, int index);
+      return (ctx * NumVregs + vreg) * VlenBytes + index;
+    endfunction
+
+    protected function longint unsigned elem_read(int ctx, int vreg, longint unsigned elem,
+                                                  int size, output bit known);
+      longint unsigned value = 0;
+      int first = vrf_index(ctx, vreg, int'(elem) * size);
+      known = 1'b1;
+      for (int k = 0; k < size; k++) begin
+        value[8*k+:8] = vrf_data[first+k];
+        known &= vrf_known[first+k];
+      end
+      return value;
+    endfunction
+
+    protected function void elem_write(int ctx, int vreg, longint unsigned elem, int size,
+                                       longint unsigned value, bit known);
+      int first = vrf_index(ctx, vreg, int'(elem) * size);
+      for (int k = 0; k < size; k++) begin
+        vrf_data[first+k]  = value[8*k+:8];
+        vrf_known[first+k] = known;
+      end
+    endfunction
+
+    protected function bit mask_bit(int ctx, longint unsigned elem, output bit known);
+      int index = vrf_index(ctx, 0, int'(elem / 8));
+      known = vrf_known[index];
+      return vrf_data[index][3'(elem%8)];
+    endfunction
+
+    // Result helpers
+    protected function sph_ref_result_t result_none();
+      sph_ref_result_t result;
+      result.vl_valid = 1'b0;
+      result.vl = 0;
+      result.trap = 1'b0;
+      result.cause = 0;
+      result.vstart = 0;
+      result.scalar = 0;
+      result.fof_vl_valid = 1'b0;
+      result.fof_vl = 0;
+      result.fflags = 5'b0;
+      result.scalar_known = 1'b1;
+      result.fflags_known = 1'b1;
+      return result;
+    endfunction
+
+    protected function sph_ref_result_t result_illegal();
+      sph_ref_result_t result = result_none();
+      result.trap  = 1'b1;
+      result.cause = CauseIllegal;
+      return result;
+    endfunction
+
+    // One accepted instruction, in program order
+    function sph_ref_result_t execute(int ctx, core_issue_t req);
+      bit [31:0] insn = req.insn;
+      case (insn[6:0])
+        OpcodeOpV: begin
+          if (insn[14:12] == Opcfg) return execute_vset(ctx, req);
+          return execute_arith(ctx, req);
+        end
+        OpcodeLoadFp: return execute_mem(ctx, req, 1'b0);
+        OpcodeStoreFp: return execute_mem(ctx, req, 1'b1);
+        OpcodeSystem: return execute_csr(ctx, req);
+        default: return result_illegal();
+      endcase
+    endfunction
+
+    // vsetvli, vsetivli and vsetvl
+    protected function sph_ref_result_t execute_vset(int ctx, core_issue_t req);
+      sph_ref_result_t result = result_none();
+      bit [31:0] insn = req.insn;
+      bit [4:0] rd = insn[11:7];
+      bit [4:0] rs1 = insn[19:15];
+      longint unsigned vtype_new;
+      longint unsigned avl;
+      bit keep_vl = 1'b0;
+      longint unsigned vlmax;
+
+      // Pick the form
+      if (!insn[31]) begin
+        vtype_new = longint'(insn[30:20]);
+      end else if (insn[31:30] == 2'b11) begin
+        vtype_new = longint'(insn[29:20]);
+      end else if (insn[31:25] == 7'b1000000) begin
+        vtype_new = req.rs2;
+      end else begin
+        return result_illegal();
+      end
+
+      // Apply the AVL rules
+      if (insn[31:30] == 2'b11) begin
+        avl = longint'(rs1);
+      end else if (rs1 != 0) begin
+        avl = req.rs1;
+      end else if (rd != 0) begin
+        avl = '1;
+      end else begin
+        avl = ctx_vl[ctx];
+        keep_vl = 1'b1;
+      end
+
+      // Set vill for a vtype the block does not support
+      if (vtype_new[63:8] != 0 || !(vtype_new[5:3] inside {3'd2, 3'd3}) || vtype_new[2]) begin
+        ctx_vill[ctx] = 1'b1;
+        ctx_vtype[ctx] = 8'h00;
+        ctx_vl[ctx] = 0;
+      end else begin
+        ctx_vill[ctx] = 1'b0;
+        ctx_vtype[ctx] = vtype_new[7:0];
+        vlmax = get_vlmax(ctx);
+        ctx_vl[ctx] = (keep_vl || avl < vlmax) ? avl : vlmax;
+      end
+
+      ctx_vstart[ctx] = 0;
+      result.vl_valid = 1'b1;
+      result.vl = ctx_vl[ctx];
+      return result;
+    endfunction
+
+    // Vector CSR accesses
+    protected function sph_ref_result_t execute_csr(int ctx, core_issue_t req);
+      sph_ref_result_t result = result_none();
+      bit [31:0] insn = req.insn;
+      bit [2:0] funct3 = insn[14:12];
+      bit [11:0] csr = insn[31:20];
+      bit [4:0] rs1 = insn[19:15];
+      longint unsigned source;
+      longint unsigned written;
+      bit write;
+
+      if (funct3 == 3'b000 || funct3 == 3'b100) return result_illegal();
+
+      // Read the old value
+      case (csr)
+        CsrVstart: result.scalar = ctx_vstart[ctx];
+        CsrVl: result.scalar = ctx_vl[ctx];
+        CsrVtype:
+        result.scalar = ctx_vill[ctx] ? 64'h8000_0000_0000_0000 : longint'(ctx_vtype[ctx]);
+        CsrVlenb: result.scalar = VlenBytes;
+        default: return result_illegal();
+      endcase
+
+      // Decide whether the access writes
+      source = funct3[2] ? longint'(rs1) : req.rs1;
+      write  = (funct3[1:0] == 2'b01) || (rs1 != 0);
+      if (!write) return result;
+      if (csr != CsrVstart) return result_illegal();
+
+      // Write vstart, keeping the bits of an element index
+      case (funct3[1:0])
+        2'b01:   written = source;
+        2'b10:   written = ctx_vstart[ctx] | source;
+        default: written = ctx_vstart[ctx] & ~source;
+      endcase
+      ctx_vstart[ctx] = int'(written & longint'(VlMax - 1));
+      return result;
+    endfunction
+
+    // Element-wise arithmetic and vmv.x.s
+    protected function sph_ref_result_t execute_arith(int ctx, core_issue_t req);
+      sph_ref_result_t result = result_none();
+      bit [31:0] insn = req.insn;
+      bit [5:0] funct6 = insn[31:26];
+      bit vm = insn[25];
+      int vs2 = int'(insn[24:20]);
+      int vs1 = int'(insn[19:15]);
+      bit [2:0] funct3 = insn[14:12];
+      int vd = int'(insn[11:7]);
+      sph_ref_alu_e alu;
+      bit is_fp = funct3 inside {Opfvv, Opfvf};
+      bit vector_source = funct3 inside {Opivv, Opfvv};
+      longint unsigned scalar;
+      int sew;
+      int size;
+      int lmul;
+      longint unsigned mask_sew;
+
+      // vmv.x.s
+      if (funct3 == Opmvv && funct6 == F6Wxunary0 && vs1 == 0 && vm) begin
+        if (ctx_vill[ctx]) return result_illegal();
+        return execute_mv_x_s(ctx, vs2);
+      end
+
+      // Decode the operation
+      case (funct3)
+        Opivv, Opivx, Opivi: begin
+          case (funct6)
+            F6Add: alu = AluAdd;
+            F6Sub: alu = AluSub;
+            F6Rsub: alu = AluRsub;
+            F6And: alu = AluAnd;
+            F6Or: alu = AluOr;
+            F6Xor: alu = AluXor;
+            default: return result_illegal();
+          endcase
+          if (funct3 == Opivv && funct6 == F6Rsub) return result_illegal();
+          if (funct3 == Opivi && funct6 == F6Sub) return result_illegal();
+        end
+        Opfvv, Opfvf: begin
+          case (funct6)
+            F6Add:   alu = AluFadd;
+            F6Sub:   alu = AluFsub;
+            F6Frsub: alu = AluFrsub;
+            default: return result_illegal();
+          endcase
+          if (funct3 == Opfvv && funct6 == F6Frsub) return result_illegal();
+        end
+        default: return result_illegal();
+      endcase
+
+      // Check vtype, rounding mode, mask overlap and register groups
+      if (ctx_vill[ctx]) return result_illegal();
+      if (is_fp && req.frm > 3'd4) return result_illegal();
+      if (!vm && vd == 0) return result_illegal();
+      lmul = get_lmul(ctx);
+      if (vd % lmul != 0 || vs2 % lmul != 0) return result_illegal();
+      if (vector_source && vs1 % lmul != 0) return result_illegal();
+
+      // Form the scalar operand
+      sew = get_sew(ctx);
+      size = sew / 8;
+      mask_sew = (sew == 64) ? '1 : 64'hFFFF_FFFF;
+      case (funct3)
+        Opivi:   scalar = longint'(signed'(insn[19:15])) & mask_sew;
+        Opivx:   scalar = req.rs1 & mask_sew;
+        Opfvf: begin
+          // Take an FP32 scalar that is not NaN-boxed as the canonical NaN
+          if (sew == 32 && req.fscalar[63:32] != 32'hFFFF_FFFF) scalar = 64'h7FC0_0000;
+          else scalar = req.fscalar & mask_sew;
+        end
+        default: scalar = 0;
+      endcase
+
+      // Compute the body elements
+      for (longint unsigned i = ctx_vstart[ctx]; i < ctx_vl[ctx]; i++) begin
+        bit active;
+        bit active_known;
+        bit a_known;
+        bit b_known;
+        longint unsigned a;
+        longint unsigned b;
+        longint unsigned value;
+        int flags;
+
+        flags = 0;
+        active = 1'b1;
+        active_known = 1'b1;
+        if (!vm) active = mask_bit(ctx, i, active_known);
+        if (!active && active_known) continue;
+
+        a = elem_read(ctx, vs2, i, size, a_known);
+        if (vector_source) begin
+          b = elem_read(ctx, vs1, i, size, b_known);
+        end else begin
+          b = scalar;
+          b_known = 1'b1;
+        end
+
+        case (alu)
+          AluAdd:  value = a + b;
+          AluSub:  value = a - b;
+          AluRsub: value = b - a;
+          AluAnd:  value = a & b;
+          AluOr:   value = a | b;
+          AluXor:  value = a ^ b;
+          AluFadd: value = sph_ref_fp_addsub(a, b, 0, sew == 64, int'(req.frm), flags);
+          AluFsub: value = sph_ref_fp_addsub(a, b, 1, sew == 64, int'(req.frm), flags);
+          default: value = sph_ref_fp_addsub(b, a, 1, sew == 64, int'(req.frm), flags);
+        endcase
+        value &= mask_sew;
+
+        // Leave an element unknown when its mask bit or an operand is
+        if (a_known && b_known) result.fflags |= flags[4:0];
+        else result.fflags_known = 1'b0;
+        if (!active_known) result.fflags_known = 1'b0;
+        elem_write(ctx, vd, i, size, value, a_known && b_known && active_known);
+      end
+
+      ctx_vstart[ctx] = 0;
+      return result;
+    endfunction
+
+    protected function sph_ref_result_t execute_mv_x_s(int ctx, int vs2);
+      sph_ref_result_t result = result_none();
+      int size = get_sew(ctx) / 8;
+      bit known;
+      longint unsigned value;
+
+      value = elem_read(ctx, vs2, 0, size, known);
+      if (size == 4) value = longint'(signed'(value[31:0]));
+      result.scalar = value;
+      result.scalar_known = known;
+      ctx_vstart[ctx] = 0;
+      return result;
+    endfunction
+
+    // Element address check against the window and alignment
+    protected function int address_fault(int ctx, longint unsigned addr, int size, bit store);
+      if (addr % size != 0) return store ? CauseStoreMisaligned : CauseLoadMisaligned;
+      if (addr < win_base[ctx] || win_bound[ctx] < size || addr > win_bound[ctx] - size)
+        return store ? CauseStoreAccess : CauseLoadAccess;
+      return 0;
+    endfunction
+
+    // Vector loads and stores
+    protected function sph_ref_result_t execute_mem(int ctx, core_issue_t req, bit store);
+      sph_ref_result_t result = result_none();
+      bit [31:0] insn = req.insn;
+      bit [2:0] nf = insn[31:29];
+      bit mew = insn[28];
+      bit [1:0] mop = insn[27:26];
+      bit vm = insn[25];
+      bit [4:0] umop = insn[24:20];
+      bit [2:0] width = insn[14:12];
+      int vd = int'(insn[11:7]);
+      int vs2 = int'(insn[24:20]);
+      sph_ref_access_e access;
+      int eew;
+      int size;
+      int data_size;
+      int emul_log2;
+      int index_emul_log2;
+      int group;
+      longint unsigned evl;
+
+      // Decode the width and the access form
+      case (width)
+        3'b000:  eew = 8;
+        3'b101:  eew = 16;
+        3'b110:  eew = 32;
+        3'b111:  eew = 64;
+        default: return result_illegal();
+      endcase
+      if (mew) return result_illegal();
+
+      case (mop)
+        2'b00: begin
+          case (umop)
+            5'b00000: access = AccessUnit;
+            5'b01000: access = AccessWhole;
+            5'b01011: access = AccessMask;
+            5'b10000: begin
+              if (store) return result_illegal();
+              access = AccessFirstFault;
+            end
+            default:  return result_illegal();
+          endcase
+        end
+        2'b10:   access = AccessStrided;
+        default: access = AccessIndexed;
+      endcase
+
+      // Refuse the forms that are not built yet
+      if (!mem_extended_legal) begin
+        if (!vm || access inside {AccessIndexed, AccessWhole, AccessMask, AccessFirstFault})
+          return result_illegal();
+        if (store && access == AccessStrided) return result_illegal();
+      end
+
+      // Check legality and size the access
+      if (access == AccessWhole) begin
+        if (!vm || !(nf inside {3'd0, 3'd1, 3'd3, 3'd7})) return result_illegal();
+        if (eew < 32) return result_illegal();
+        group = int'(nf) + 1;
+        if (vd % group != 0) return result_illegal();
+        size = eew / 8;
+        data_size = size;
+        evl = longint'(group * Vlen / eew);
+      end else if (access == AccessMask) begin
+        if (!vm || nf != 0 || eew != 8 || ctx_vill[ctx]) return result_illegal();
+        size = 1;
+        data_size = 1;
+        evl = (ctx_vl[ctx] + 7) / 8;
+      end else begin
+        if (nf != 0 || eew < 32 || ctx_vill[ctx]) return result_illegal();
+        if (!vm && !store && vd == 0) return result_illegal();
+        emul_log2 = int'(ctx_vtype[ctx][2:0]) + $clog2(eew) - $clog2(get_sew(ctx));
+        if (access == AccessIndexed) begin
+          // Data follows SEW and LMUL, and the index group may be half a register
+          index_emul_log2 = emul_log2;
+          if (index_emul_log2 < -1 || index_emul_log2 > 3) return result_illegal();
+          if (index_emul_log2 > 0 && vs2 % (1 << index_emul_log2) != 0) return result_illegal();
+          group = get_lmul(ctx);
+          if (vd % group != 0) return result_illegal();
+          if (!store && eew != get_sew(
+                  ctx
+              ) && vd < vs2 + (1 << (index_emul_log2 < 0 ? 0 : index_emul_log2)) &&
+                  vs2 < vd + group)
+            return result_illegal();
+          size = eew / 8;
+          data_size = get_sew(ctx) / 8;
+        end else begin
+          if (emul_log2 < 0 || emul_log2 > 3) return result_illegal();
+          if (vd % (1 << emul_log2) != 0) return result_illegal();
+          size = eew / 8;
+          data_size = size;
+        end
+        evl = ctx_vl[ctx];
+      end
+
+      // Walk the elements in ascending order
+      for (longint unsigned i = ctx_vstart[ctx]; i < evl; i++) begin
+        longint unsigned addr;
+        int cause;
+
+        if (!vm) begin
+          bit known;
+          if (!mask_bit(ctx, i, known) && known) continue;
+        end
+
+        case (access)
+          AccessStrided: addr = req.rs1 + i * req.rs2;
+          AccessIndexed: begin
+            bit known;
+            addr = req.rs1 + elem_read(ctx, vs2, i, size, known);
+            if (!known) $warning("sph_ref_model: unknown index at element %0d", i);
+          end
+          default: addr = req.rs1 + i * data_size;
+        endcase
+
+        cause = address_fault(ctx, addr, data_size, store);
+        if (cause != 0) begin
+          if (access == AccessFirstFault && i > 0) begin
+            ctx_vl[ctx] = i;
+            result.fof_vl_valid = 1'b1;
+            result.fof_vl = int'(i);
+            break;
+          end
+          result.trap = 1'b1;
+          result.cause = cause;
+          result.vstart = int'(i);
+          ctx_vstart[ctx] = int'(i);
+          return result;
+        end
+
+        // Move the element
+        for (int k = 0; k < data_size; k++) begin
+          int index = vrf_index(ctx, vd, int'(i) * data_size + k);
+          if (store) begin
+            mem_data[addr+k]  = vrf_data[index];
+            mem_valid[addr+k] = vrf_known[index];
+          end else begin
+            vrf_data[index]  = mem_read(addr + k);
+            vrf_known[index] = mem_known(addr + k);
+          end
+        end
+      end
+
+      ctx_vstart[ctx] = 0;
+      return result;
+    endfunction
+
+  endclass
+
+  // Instruction encoders and the random program generator
+  class sph_ref_progs;
+
+    // vtype fields
+    static function bit [2:0] vsew_code(int sew);
+      case (sew)
+        8: return 3'd0;
+        16: return 3'd1;
+        32: return 3'd2;
+        64: return 3'd3;
+        default: return 3'd7;
+      endcase
+    endfunction
+
+    static function bit [2:0] vlmul_code(int lmul);
+      case (lmul)
+        1: return 3'd0;
+        2: return 3'd1;
+        4: return 3'd2;
+        8: return 3'd3;
+        default: return 3'd4;
+      endcase
+    endfunction
+
+    static function bit [10:0] vtype_bits(int sew, int lmul, bit ta = 1'b0, bit ma = 1'b0);
+      return {3'b000, ma, ta, vsew_code(sew), vlmul_code(lmul)};
+    endfunction
+
+    // Configuration
+    static function bit [31:0] vsetvli_raw(int rd, int rs1, bit [10:0] zimm);
+      return {1'b0, zimm, 5'(rs1), Opcfg, 5'(rd), OpcodeOpV};
+    endfunction
+
+    static function bit [31:0] vsetvli(int rd, int rs1, int sew, int lmul);
+      return vsetvli_raw(rd, rs1, vtype_bits(sew, lmul));
+    endfunction
+
+    static function bit [31:0] vsetivli_raw(int rd, int uimm, bit [9:0] zimm);
+      return {2'b11, zimm, 5'(uimm), Opcfg, 5'(rd), OpcodeOpV};
+    endfunction
+
+    static function bit [31:0] vsetivli(int rd, int uimm, int sew, int lmul);
+      bit [10:0] zimm = vtype_bits(sew, lmul);
+      return vsetivli_raw(rd, uimm, zimm[9:0]);
+    endfunction
+
+    static function bit [31:0] vsetvl(int rd, int rs1, int rs2);
+      return {7'b1000000, 5'(rs2), 5'(rs1), Opcfg, 5'(rd), OpcodeOpV};
+    endfunction
+
+    // Loads and stores
+    static function bit [2:0] width_code(int eew);
+      case (eew)
+        8: return 3'b000;
+        16: return 3'b101;
+        32: return 3'b110;
+        64: return 3'b111;
+        default: return 3'b001;
+      endcase
+    endfunction
+
+    static function bit [31:0] mem_insn(bit store, int nf, bit [1:0] mop, bit vm, int field2,
+                                        int rs1, int eew, int vd);
+      return {
+        3'(nf),
+        1'b0,
+        mop,
+        vm,
+        5'(field2),
+        5'(rs1),
+        width_code(eew),
+        5'(vd),
+        store ? OpcodeStoreFp : OpcodeLoadFp
+      };
+    endfunction
+
+    static function bit [31:0] vle(int eew, int vd, int rs1, bit vm = 1'b1);
+      return mem_insn(1'b0, 0, 2'b00, vm, 0, rs1, eew, vd);
+    endfunction
+
+    static function bit [31:0] vse(int eew, int vs3, int rs1, bit vm = 1'b1);
+      return mem_insn(1'b1, 0, 2'b00, vm, 0, rs1, eew, vs3);
+    endfunction
+
+    static function bit [31:0] vlse(int eew, int vd, int rs1, int rs2, bit vm = 1'b1);
+      return mem_insn(1'b0, 0, 2'b10, vm, rs2, rs1, eew, vd);
+    endfunction
+
+    static function bit [31:0] vsse(int eew, int vs3, int rs1, int rs2, bit vm = 1'b1);
+      return mem_insn(1'b1, 0, 2'b10, vm, rs2, rs1, eew, vs3);
+    endfunction
+
+    static function bit [31:0] vleff(int eew, int vd, int rs1, bit vm = 1'b1);
+      return mem_insn(1'b0, 0, 2'b00, vm, 5'b10000, rs1, eew, vd);
+    endfunction
+
+    static function bit [31:0] vluxei(int eew, int vd, int rs1, int vs2, bit vm = 1'b1);
+      return mem_insn(1'b0, 0, 2'b01, vm, vs2, rs1, eew, vd);
+    endfunction
+
+    static function bit [31:0] vloxei(int eew, int vd, int rs1, int vs2, bit vm = 1'b1);
+      return mem_insn(1'b0, 0, 2'b11, vm, vs2, rs1, eew, vd);
+    endfunction
+
+    static function bit [31:0] vsuxei(int eew, int vs3, int rs1, int vs2, bit vm = 1'b1);
+      return mem_insn(1'b1, 0, 2'b01, vm, vs2, rs1, eew, vs3);
+    endfunction
+
+    static function bit [31:0] vsoxei(int eew, int vs3, int rs1, int vs2, bit vm = 1'b1);
+      return mem_insn(1'b1, 0, 2'b11, vm, vs2, rs1, eew, vs3);
+    endfunction
+
+    static function bit [31:0] vlre(int nregs, int eew, int vd, int rs1);
+      return mem_insn(1'b0, nregs - 1, 2'b00, 1'b1, 5'b01000, rs1, eew, vd);
+    endfunction
+
+    static function bit [31:0] vsr(int nregs, int vs3, int rs1);
+      return mem_insn(1'b1, nregs - 1, 2'b00, 1'b1, 5'b01000, rs1, 8, vs3);
+    endfunction
+
+    static function bit [31:0] vlm(int vd, int rs1);
+      return mem_insn(1'b0, 0, 2'b00, 1'b1, 5'b01011, rs1, 8, vd);
+    endfunction
+
+    static function bit [31:0] vsm(int vs3, int rs1);
+      return mem_insn(1'b1, 0, 2'b00, 1'b1, 5'b01011, rs1, 8, vs3);
+    endfunction
+
+    static function bit [31:0] vlseg2e(int eew, int vd, int rs1);
+      return mem_insn(1'b0, 1, 2'b00, 1'b1, 0, rs1, eew, vd);
+    endfunction
+
+    // Arithmetic
+    static function bit [31:0] opv(bit [5:0] funct6, bit [2:0] funct3, int vd, int vs2, int field1,
+                                   bit vm);
+      return {funct6, vm, 5'(vs2), 5'(field1), funct3, 5'(vd), OpcodeOpV};
+    endfunction
+
+    static function bit [31:0] vadd_vv(int vd, int vs2, int vs1, bit vm = 1'b1);
+      return opv(F6Add, Opivv, vd, vs2, vs1, vm);
+    endfunction
+
+    static function bit [31:0] vadd_vx(int vd, int vs2, int rs1, bit vm = 1'b1);
+      return opv(F6Add, Opivx, vd, vs2, rs1, vm);
+    endfunction
+
+    static function bit [31:0] vadd_vi(int vd, int vs2, int imm, bit vm = 1'b1);
+      return opv(F6Add, Opivi, vd, vs2, imm, vm);
+    endfunction
+
+    static function bit [31:0] vsub_vv(int vd, int vs2, int vs1, bit vm = 1'b1);
+      return opv(F6Sub, Opivv, vd, vs2, vs1, vm);
+    endfunction
+
+    static function bit [31:0] vsub_vx(int vd, int vs2, int rs1, bit vm = 1'b1);
+      return opv(F6Sub, Opivx, vd, vs2, rs1, vm);
+    endfunction
+
+    static function bit [31:0] vrsub_vx(int vd, int vs2, int rs1, bit vm = 1'b1);
+      return opv(F6Rsub, Opivx, vd, vs2, rs1, vm);
+    endfunction
+
+    static function bit [31:0] vrsub_vi(int vd, int vs2, int imm, bit vm = 1'b1);
+      return opv(F6Rsub, Opivi, vd, vs2, imm, vm);
+    endfunction
+
+    static function bit [31:0] vand_vv(int vd, int vs2, int vs1, bit vm = 1'b1);
+      return opv(F6And, Opivv, vd, vs2, vs1, vm);
+    endfunction
+
+    static function bit [31:0] vand_vx(int vd, int vs2, int rs1, bit vm = 1'b1);
+      return opv(F6And, Opivx, vd, vs2, rs1, vm);
+    endfunction
+
+    static function bit [31:0] vand_vi(int vd, int vs2, int imm, bit vm = 1'b1);
+      return opv(F6And, Opivi, vd, vs2, imm, vm);
+    endfunction
+
+    static function bit [31:0] vor_vv(int vd, int vs2, int vs1, bit vm = 1'b1);
+      return opv(F6Or, Opivv, vd, vs2, vs1, vm);
+    endfunction
+
+    static function bit [31:0] vor_vx(int vd, int vs2, int rs1, bit vm = 1'b1);
+      return opv(F6Or, Opivx, vd, vs2, rs1, vm);
+    endfunction
+
+    static function bit [31:0] vor_vi(int vd, int vs2, int imm, bit vm = 1'b1);
+      return opv(F6Or, Opivi, vd, vs2, imm, vm);
+    endfunction
+
+    static function bit [31:0] vxor_vv(int vd, int vs2, int vs1, bit vm = 1'b1);
+      return opv(F6Xor, Opivv, vd, vs2, vs1, vm);
+    endfunction
+
+    static function bit [31:0] vxor_vx(int vd, int vs2, int rs1, bit vm = 1'b1);
+      return opv(F6Xor, Opivx, vd, vs2, rs1, vm);
+    endfunction
+
+    static function bit [31:0] vxor_vi(int vd, int vs2, int imm, bit vm = 1'b1);
+      return opv(F6Xor, Opivi, vd, vs2, imm, vm);
+    endfunction
+
+    static function bit [31:0] vfadd_vv(int vd, int vs2, int vs1, bit vm = 1'b1);
+      return opv(F6Add, Opfvv, vd, vs2, vs1, vm);
+    endfunction
+
+    static function bit [31:0] vfadd_vf(int vd, int vs2, int rs1, bit vm = 1'b1);
+      return opv(F6Add, Opfvf, vd, vs2, rs1, vm);
+    endfunction
+
+    static function bit [31:0] vfsub_vv(int vd, int vs2, int vs1, bit vm = 1'b1);
+      return opv(F6Sub, Opfvv, vd, vs2, vs1, vm);
+    endfunction
+
+    static function bit [31:0] vfsub_vf(int vd, int vs2, int rs1, bit vm = 1'b1);
+      return opv(F6Sub, Opfvf, vd, vs2, rs1, vm);
+    endfunction
+
+    static function bit [31:0] vfrsub_vf(int vd, int vs2, int rs1, bit vm = 1'b1);
+      return opv(F6Frsub, Opfvf, vd, vs2, rs1, vm);
+    endfunction
+
+    static function bit [31:0] vmv_x_s(int rd, int vs2);
+      return opv(F6Wxunary0, Opmvv, rd, vs2, 0, 1'b1);
+    endfunction
+
+    // Not in the supported subset
+    static function bit [31:0] vmul_vv(int vd, int vs2, int vs1, bit vm = 1'b1);
+      return opv(F6Mul, Opmvv, vd, vs2, vs1, vm);
+    endfunction
+
+    // CSR accesses
+    static function bit [31:0] csr_op(bit [2:0] funct3, int rd, bit [11:0] csr, int rs1);
+      return {csr, 5'(rs1), funct3, 5'(rd), OpcodeSystem};
+    endfunction
+
+    static function bit [31:0] csrr(int rd, bit [11:0] csr);
+      return csr_op(3'b010, rd, csr, 0);
+    endfunction
+
+    static function bit [31:0] csrw(bit [11:0] csr, int rs1);
+      return csr_op(3'b001, 0, csr, rs1);
+    endfunction
+
+    static function bit [31:0] csrwi(bit [11:0] csr, int uimm);
+      return csr_op(3'b101, 0, csr, uimm);
+    endfunction
+
+    // Issue payload
+    static function core_issue_t issue(bit [31:0] insn, longint unsigned rs1 = 0,
+                                       longint unsigned rs2 = 0, longint unsigned fscalar = 0,
+                                       int frm = 0, int tag = 0);
+      core_issue_t req;
+      req.insn = insn;
+      req.rs1 = rs1;
+      req.rs2 = rs2;
+      req.fscalar = fscalar;
+      req.frm = 3'(frm);
+      req.tag = CoreTagW'(tag);
+      return req;
+    endfunction
+
+    // Random FP values of every class
+    static function bit [63:0] random_fp64();
+      bit sign = 1'($urandom);
+      bit [51:0] fraction = {20'($urandom), $urandom};
+      case ($urandom_range(
+          0, 15
+      ))
+        0: return {sign, 63'h0};
+        1: return {sign, 11'h7FF, 52'h0};
+        2: return {sign, 11'h7FF, 1'b1, fraction[50:0]};
+        3: return {sign, 11'h7FF, 1'b0, fraction[50:1], 1'b1};
+        4, 5: return {sign, 11'h000, fraction[51:1], 1'b1};
+        6: return {sign, 11'h7FE, fraction};
+        7: return {sign, 11'($urandom_range(1, 54)), fraction};
+        default: return {sign, 11'($urandom_range(1013, 1033)), fraction};
+      endcase
+    endfunction
+
+    static function bit [31:0] random_fp32();
+      bit sign = 1'($urandom);
+      bit [22:0] fraction = 23'($urandom);
+      case ($urandom_range(
+          0, 15
+      ))
+        0: return {sign, 31'h0};
+        1: return {sign, 8'hFF, 23'h0};
+        2: return {sign, 8'hFF, 1'b1, fraction[21:0]};
+        3: return {sign, 8'hFF, 1'b0, fraction[21:1], 1'b1};
+        4, 5: return {sign, 8'h00, fraction[22:1], 1'b1};
+        6: return {sign, 8'hFE, fraction};
+        7: return {sign, 8'($urandom_range(1, 25)), fraction};
+        default: return {sign, 8'($urandom_range(117, 137)), fraction};
+      endcase
+    endfunction
+
+    static function bit [63:0] random_word();
+      case ($urandom_range(
+          0, 3
+      ))
+        0: return random_fp64();
+        1: return {$urandom, $urandom};
+        default: return {random_fp32(), random_fp32()};
+      endcase
+    endfunction
+
+    // Generator state
+    protected sph_ref_model shadow;
+    protected int prog_ctx;
+    protected int tag;
+    protected longint unsigned data_start;
+    protected longint unsigned data_end;
+    protected core_issue_t queue[$];
+
+    // Instruction mix in percent; the rest are integer operations
+    int weight_vset = 8;
+    int weight_load = 12;
+    int weight_strided = 8;
+    int weight_store = 10;
+    int weight_fp = 22;
+    int weight_mv = 4;
+    int weight_csr = 4;
+    int vstart_percent = 10;
+    int mask_percent = 40;
+
+    // Run each instruction on the shadow model, which must accept it
+    protected function void emit(core_issue_t req);
+      sph_ref_result_t result;
+      req.tag = CoreTagW'(tag);
+      tag++;
+      result = shadow.execute(prog_ctx, req);
+      if (result.trap)
+        $error(
+            "sph_ref_progs: generated instruction %08h traps with cause %0d", req.insn, result.cause
+        );
+      queue.push_back(req);
+    endfunction
+
+    protected function int random_reg();
+      return $urandom_range(1, 31);
+    endfunction
+
+    protected function int random_group(int group, bit avoid_v0);
+      int count = NumVregs / group;
+      return group * $urandom_range(avoid_v0 ? 1 : 0, count - 1);
+    endfunction
+
+    // Pick an EEW whose EMUL is 1 to 8
+    protected function int random_eew();
+      int sew = shadow.get_sew(prog_ctx);
+      int lmul = shadow.get_lmul(prog_ctx);
+      int eew = $urandom_range(0, 1) ? 64 : 32;
+      int emul = lmul * eew / sew;
+      if (eew < sew && lmul == 1) return sew;
+      if (emul > 8) return sew;
+      return eew;
+    endfunction
+
+    protected function longint unsigned random_aligned(longint unsigned low, longint unsigned high,
+                                                       int size);
+      longint unsigned slots = (high - low) / size;
+      longint unsigned pick = {$urandom, $urandom} % (slots + 1);
+      return low + pick * size;
+    endfunction
+
+    // Optionally set vstart ahead of a vector instruction
+    protected function void maybe_vstart();
+      longint unsigned vl = shadow.get_vl(prog_ctx);
+      if (vl == 0 || $urandom_range(0, 99) >= vstart_percent) return;
+      if ($urandom_range(0, 3) == 0 && vl <= 31)
+        emit(issue(csrwi(CsrVstart, $urandom_range(0, int'(vl)))));
+      else emit(issue(csrw(CsrVstart, random_reg()), $urandom_range(0, int'(vl))));
+    endfunction
+
+    protected function void gen_vset();
+      int sew = $urandom_range(0, 1) ? 64 : 32;
+      int lmul = 1 << $urandom_range(0, 3);
+      bit [10:0] zimm = vtype_bits(sew, lmul, 1'($urandom), 1'($urandom));
+      longint unsigned vlmax = longint'(Vlen / sew) * lmul;
+      longint unsigned avl;
+      case ($urandom_range(
+          0, 5
+      ))
+        0: emit(issue(vsetvli_raw(random_reg(), 0, zimm)));
+        1: emit(issue(vsetivli_raw(random_reg(), $urandom_range(0, 31), zimm[9:0])));
+        2:
+        emit(issue(
+             vsetvl(
+                 random_reg(), random_reg(), random_reg()
+             ),
+             vlmax + $urandom_range(
+                 0, 9
+             ),
+             longint'(zimm)
+             ));
+        3: begin
+          // Keep vl only where the SEW to LMUL ratio stays
+          int old_ratio = shadow.get_sew(prog_ctx) / shadow.get_lmul(prog_ctx);
+          if (!shadow.get_vill(prog_ctx) && sew / lmul == old_ratio)
+            emit(issue(vsetvli_raw(0, 0, zimm)));
+          else emit(issue(vsetvli_raw(random_reg(), 0, zimm)));
+        end
+        default: begin
+          avl = $urandom_range(0, 3) == 0 ? {$urandom, $urandom} : $urandom_range(0, int'(vlmax));
+          emit(issue(vsetvli_raw(random_reg(), random_reg(), zimm), avl));
+        end
+      endcase
+    endfunction
+
+    protected function void gen_load(bit strided);
+      int eew = random_eew();
+      int size = eew / 8;
+      int emul = shadow.get_lmul(prog_ctx) * eew / shadow.get_sew(prog_ctx);
+      int vd = random_group(emul, 1'b0);
+      longint unsigned vl = shadow.get_vl(prog_ctx);
+      longint unsigned span;
+      longint signed step;
+      longint signed stride;
+      longint unsigned start;
+
+      maybe_vstart();
+      if (!strided) begin
+        span  = (vl == 0 ? 1 : vl) * size;
+        start = random_aligned(data_start, data_end - span, size);
+        emit(issue(vle(eew, vd, random_reg()), start));
+        return;
+      end
+
+      // Halve the stride in elements until the access fits the data area
+      step = longint'($urandom_range(0, 8)) - 4;
+      if ($urandom_range(0, 7) == 0) step = 64;
+      while (vl > 1 && (step < 0 ? -step : step) * size * (vl - 1) + size > data_end - data_start)
+      step /= 2;
+      stride = step * size;
+      span   = (stride < 0 ? -stride : stride) * (vl == 0 ? 0 : vl - 1) + size;
+      start  = random_aligned(data_start, data_end - span, size);
+      if (stride < 0) start += span - size;
+      emit(issue(vlse(eew, vd, random_reg(), random_reg()), start, stride));
+    endfunction
+
+    protected function void gen_store();
+      int eew = random_eew();
+      int size = eew / 8;
+      int emul = shadow.get_lmul(prog_ctx) * eew / shadow.get_sew(prog_ctx);
+      int vs3 = random_group(emul, 1'b0);
+      longint unsigned vl = shadow.get_vl(prog_ctx);
+      longint unsigned span = (vl == 0 ? 1 : vl) * size;
+
+      maybe_vstart();
+      emit(issue(vse(eew, vs3, random_reg()), random_aligned(data_start, data_end - span, size)));
+    endfunction
+
+    protected function void gen_int();
+      int lmul = shadow.get_lmul(prog_ctx);
+      bit vm = $urandom_range(0, 99) >= mask_percent;
+      int vd = random_group(lmul, !vm);
+      int vs2 = random_group(lmul, 1'b0);
+      int vs1 = random_group(lmul, 1'b0);
+      int imm = $urandom_range(0, 31);
+      int rs1 = random_reg();
+      longint unsigned scalar = {$urandom, $urandom};
+      bit [31:0] insn;
+
+      case ($urandom_range(
+          0, 15
+      ))
+        0: insn = vadd_vv(vd, vs2, vs1, vm);
+        1: insn = vadd_vx(vd, vs2, rs1, vm);
+        2: insn = vadd_vi(vd, vs2, imm, vm);
+        3: insn = vsub_vv(vd, vs2, vs1, vm);
+        4: insn = vsub_vx(vd, vs2, rs1, vm);
+        5: insn = vrsub_vx(vd, vs2, rs1, vm);
+        6: insn = vrsub_vi(vd, vs2, imm, vm);
+        7: insn = vand_vv(vd, vs2, vs1, vm);
+        8: insn = vand_vx(vd, vs2, rs1, vm);
+        9: insn = vand_vi(vd, vs2, imm, vm);
+        10: insn = vor_vv(vd, vs2, vs1, vm);
+        11: insn = vor_vx(vd, vs2, rs1, vm);
+        12: insn = vor_vi(vd, vs2, imm, vm);
+        13: insn = vxor_vv(vd, vs2, vs1, vm);
+        14: insn = vxor_vx(vd, vs2, rs1, vm);
+        default: insn = vxor_vi(vd, vs2, imm, vm);
+      endcase
+      maybe_vstart();
+      emit(issue(insn, scalar, 0, 0, $urandom_range(0, 7)));
+    endfunction
+
+    protected function void gen_fp();
+      int lmul = shadow.get_lmul(prog_ctx);
+      bit vm = $urandom_range(0, 99) >= mask_percent;
+      int vd = random_group(lmul, !vm);
+      int vs2 = random_group(lmul, 1'b0);
+      int vs1 = random_group(lmul, 1'b0);
+      int rs1 = random_reg();
+      longint unsigned fscalar;
+      bit [31:0] insn;
+
+      if (shadow.get_sew(prog_ctx) == 64) fscalar = random_fp64();
+      else fscalar = {32'hFFFF_FFFF, random_fp32()};
+      case ($urandom_range(
+          0, 4
+      ))
+        0: insn = vfadd_vv(vd, vs2, vs1, vm);
+        1: insn = vfadd_vf(vd, vs2, rs1, vm);
+        2: insn = vfsub_vv(vd, vs2, vs1, vm);
+        3: insn = vfsub_vf(vd, vs2, rs1, vm);
+        default: insn = vfrsub_vf(vd, vs2, rs1, vm);
+      endcase
+      maybe_vstart();
+      emit(issue(insn, {$urandom, $urandom}, 0, fscalar, $urandom_range(0, 4)));
+    endfunction
+
+    protected function void gen_csr_read();
+      bit [11:0] csr;
+      case ($urandom_range(
+          0, 3
+      ))
+        0: csr = CsrVstart;
+        1: csr = CsrVl;
+        2: csr = CsrVtype;
+        default: csr = CsrVlenb;
+      endcase
+      emit(issue(csrr(random_reg(), csr)));
+    endfunction
+
+    // A legal program of one context on its window. The window must hold
+    // 40 vector registers of bytes: the last 32 take the final register dump
+    // and the rest is preloaded data that loads and stores use.
+    function void random_program(int ctx, longint unsigned base, longint unsigned bound, int n,
+                                 ref core_issue_t prog[$], ref longint unsigned preload_addr[$],
+                                 ref byte unsigned preload_data[$]);
+      longint unsigned group_bytes = 8 * VlenBytes;
+      longint unsigned dump_start;
+
+      prog.delete();
+      preload_addr.delete();
+      preload_data.delete();
+      queue.delete();
+      prog_ctx = ctx;
+      tag = 0;
+
+      // Place the data and dump areas
+      data_start = (base + 63) & ~64'd63;
+      dump_start = (bound - NumVregs * VlenBytes) & ~64'd63;
+      data_end = dump_start;
+      if (data_end > data_start + 4 * group_bytes) data_end = data_start + 4 * group_bytes;
+      if (bound < base + 40 * VlenBytes + 128 || data_end < data_start + group_bytes) begin
+        $error("sph_ref_progs: window [%h, %h) is too small for a program", base, bound);
+        return;
+      end
+
+      shadow = new();
+      shadow.set_window(ctx, base, bound);
+
+      // Preload the data area
+      for (longint unsigned addr = data_start; addr < data_end; addr += 8) begin
+        bit [63:0] word = random_word();
+        for (int k = 0; k < 8; k++) begin
+          preload_addr.push_back(addr + k);
+          preload_data.push_back(word[8*k+:8]);
+          shadow.mem_write(addr + k, word[8*k+:8]);
+        end
+      end
+
+      // Load every register
+      emit(issue(vsetvli(random_reg(), 0, 64, 8)));
+      for (int g = 0; g < 4; g++) begin
+        longint unsigned offset = (g * group_bytes) % (data_end - data_start - group_bytes + 1);
+        emit(issue(vle(64, g * 8, random_reg()), data_start + (offset & ~64'd63)));
+      end
+
+      // Mix
+      for (int i = 0; i < n; i++) begin
+        int pick = $urandom_range(0, 99);
+        if (shadow.get_vill(prog_ctx)) begin
+          gen_vset();
+          continue;
+        end
+        if (pick < weight_vset) begin
+          gen_vset();
+          continue;
+        end
+        pick -= weight_vset;
+        if (pick < weight_load) begin
+          gen_load(1'b0);
+          continue;
+        end
+        pick -= weight_load;
+        if (pick < weight_strided) begin
+          gen_load(1'b1);
+          continue;
+        end
+        pick -= weight_strided;
+        if (pick < weight_store) begin
+          gen_store();
+          continue;
+        end
+        pick -= weight_store;
+        if (pick < weight_fp) begin
+          gen_fp();
+          continue;
+        end
+        pick -= weight_fp;
+        if (pick < weight_mv) begin
+          emit(issue(vmv_x_s(random_reg(), $urandom_range(0, 31))));
+          continue;
+        end
+        pick -= weight_mv;
+        if (pick < weight_csr) begin
+          gen_csr_read();
+          continue;
+        end
+        gen_int();
+      end
+
+      // Dump every register at VLMAX
+      emit(issue(vsetvli(random_reg(), 0, 64, 8)));
+      for (int g = 0; g < 4; g++)
+      emit(issue(vse(64, g * 8, random_reg()), dump_start + g * group_bytes));
+
+      prog = queue;
+    endfunction
+
+  endclass
+
+endpackage
