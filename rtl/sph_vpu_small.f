@@ -5,6 +5,7 @@ rtl/sph_issue.sv
 rtl/sph_rs_bank.sv
 rtl/sph_lane_group.sv
 rtl/sph_xlu.sv
+rtl/sph_isc_layer.sv
 rtl/sph_isc.sv
 rtl/sph_lsq.sv
 rtl/sph_ctu.sv
