@@ -1,2 +1,5 @@
 rtl/check/sph_isc_check.sv
 rtl/check/sph_xlu_check.sv
+rtl/check/sph_issue_check.sv
+rtl/check/sph_ctu_check.sv
+rtl/check/sph_cfg_check.sv

@@ -1,5 +1,9 @@
 rtl/sph_pkg.sv
 rtl/sph_wdrr_arb.sv
+rtl/sph_issue_pkg.sv
+rtl/sph_issue_decode.sv
+rtl/sph_issue_ctx.sv
+rtl/sph_issue_rename.sv
 rtl/sph_issue.sv
 rtl/sph_rs_bank.sv
 rtl/sph_lane_group.sv
@@ -7,6 +11,8 @@ rtl/sph_xlu.sv
 rtl/sph_isc_layer.sv
 rtl/sph_isc.sv
 rtl/sph_lsq.sv
+rtl/sph_ctu_rob.sv
 rtl/sph_ctu.sv
+rtl/sph_cfg_ctx.sv
 rtl/sph_cfg.sv
 rtl/sph_vpu.sv

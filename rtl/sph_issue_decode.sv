@@ -1,0 +1,441 @@
+// Instruction decode
+
+module sph_issue_decode
+  import sph_pkg::*;
+  import sph_issue_pkg::*;
+(
+    // Offered instruction
+    input core_issue_t issue_i,
+
+    // Speculative vector state
+    input vtype_t vtype_i,
+    input logic   vill_i,
+    input vl_t    vl_i,
+    input vl_t    vstart_i,
+
+    input moq_idx_t moq_i,
+
+    // Queue entry and memory descriptor
+    output iq_entry_t entry_o,
+    output logic      mem_opcode_o,
+    output logic      desc_valid_o,
+    output mem_desc_t desc_o,
+
+    // State updates
+    output logic   vset_o,
+    output vtype_t vset_vtype_o,
+    output logic   vset_vill_o,
+    output vl_t    vset_vl_o,
+    output logic   vstart_we_o,
+    output vl_t    vstart_o
+);
+
+  // Major opcodes
+  localparam logic [6:0] OpcodeV = 7'b1010111;
+  localparam logic [6:0] OpcodeLoadFp = 7'b0000111;
+  localparam logic [6:0] OpcodeStoreFp = 7'b0100111;
+  localparam logic [6:0] OpcodeSystem = 7'b1110011;
+  localparam logic [6:0] OpcodeMiscMem = 7'b0001111;
+
+  // OP-V minor opcodes
+  localparam logic [2:0] Opivv = 3'b000;
+  localparam logic [2:0] Opfvv = 3'b001;
+  localparam logic [2:0] Opmvv = 3'b010;
+  localparam logic [2:0] Opivi = 3'b011;
+  localparam logic [2:0] Opivx = 3'b100;
+  localparam logic [2:0] Opfvf = 3'b101;
+  localparam logic [2:0] Opcfg = 3'b111;
+
+  // funct6 values
+  localparam logic [5:0] F6Add = 6'b000000;
+  localparam logic [5:0] F6Sub = 6'b000010;
+  localparam logic [5:0] F6Rsub = 6'b000011;
+  localparam logic [5:0] F6And = 6'b001001;
+  localparam logic [5:0] F6Or = 6'b001010;
+  localparam logic [5:0] F6Xor = 6'b001011;
+  localparam logic [5:0] F6Wxunary0 = 6'b010000;
+  localparam logic [5:0] F6Frsub = 6'b100111;
+
+  // Vector CSR numbers
+  localparam logic [11:0] CsrVstart = 12'h008;
+  localparam logic [11:0] CsrVl = 12'hC20;
+  localparam logic [11:0] CsrVtype = 12'hC21;
+  localparam logic [11:0] CsrVlenb = 12'hC22;
+
+  localparam logic [XlenW-1:0] CanonicalNan32 = 64'h0000_0000_7fc0_0000;
+
+  logic [31:0] insn;
+  logic [6:0] opcode;
+  logic [2:0] funct3;
+  logic [5:0] funct6;
+  logic vm;
+  areg_t field_vd;
+  areg_t field_vs1;
+  areg_t field_vs2;
+
+  assign insn = issue_i.insn;
+  assign opcode = insn[6:0];
+  assign funct3 = insn[14:12];
+  assign funct6 = insn[31:26];
+  assign vm = insn[25];
+  assign field_vd = insn[11:7];
+  assign field_vs1 = insn[19:15];
+  assign field_vs2 = insn[24:20];
+
+  // Current group sizes
+  logic [1:0] lmul_log;
+  logic sew64;
+
+  assign lmul_log = vtype_i.vlmul[1:0];
+  assign sew64 = vtype_i.vsew[0];
+
+  function automatic logic aligned(areg_t reg_num, logic [1:0] size_log);
+    logic [4:0] low_mask;
+    low_mask = 5'((5'd1 << size_log) - 5'd1);
+    return (reg_num & low_mask) == '0;
+  endfunction
+
+  // Integer and FP arithmetic
+  logic arith_hit;
+  op_e  arith_op;
+  fu_e  arith_fu;
+  logic arith_vv;
+  logic arith_legal;
+
+  always_comb begin
+    arith_hit = 1'b0;
+    arith_op  = OpNop;
+    arith_fu  = FuAlu;
+    arith_vv  = (funct3 == Opivv) || (funct3 == Opfvv);
+    unique case (funct3)
+      Opivv, Opivx, Opivi: begin
+        arith_hit = 1'b1;
+        unique case (funct6)
+          F6Add: arith_op = OpAdd;
+          F6Sub: begin
+            arith_op  = OpSub;
+            arith_hit = (funct3 != Opivi);
+          end
+          F6Rsub: begin
+            arith_op  = OpRsub;
+            arith_hit = (funct3 != Opivv);
+          end
+          F6And: arith_op = OpAnd;
+          F6Or: arith_op = OpOr;
+          F6Xor: arith_op = OpXor;
+          default: arith_hit = 1'b0;
+        endcase
+      end
+      Opfvv, Opfvf: begin
+        arith_hit = 1'b1;
+        arith_fu  = FuFma;
+        unique case (funct6)
+          F6Add:   arith_op = OpFadd;
+          F6Sub:   arith_op = OpFsub;
+          F6Frsub: begin
+            arith_op  = OpFrsub;
+            arith_hit = (funct3 == Opfvf);
+          end
+          default: arith_hit = 1'b0;
+        endcase
+      end
+      default: ;
+    endcase
+  end
+
+  assign arith_legal = arith_hit && !vill_i && aligned(
+      field_vd, lmul_log
+  ) && aligned(
+      field_vs2, lmul_log
+  ) && (!arith_vv || aligned(
+      field_vs1, lmul_log
+  )) && !(!vm && (field_vd == '0));
+
+  // Scalar operand of the .vx, .vi and .vf forms
+  logic  fscalar_boxed;
+  xlen_t arith_scalar;
+
+  assign fscalar_boxed = &issue_i.fscalar[63:32];
+
+  always_comb begin
+    unique case (funct3)
+      Opivi:   arith_scalar = XlenW'(signed'(field_vs1));
+      Opfvf: begin
+        if (!sew64 && !fscalar_boxed) begin
+          arith_scalar = CanonicalNan32;
+        end else begin
+          arith_scalar = issue_i.fscalar;
+        end
+      end
+      default: arith_scalar = issue_i.rs1;
+    endcase
+  end
+
+  // vmv.x.s
+  logic mvxs_hit;
+  logic mvxs_legal;
+
+  assign mvxs_hit   = (funct3 == Opmvv) && (funct6 == F6Wxunary0) && (field_vs1 == '0);
+  assign mvxs_legal = mvxs_hit && vm && !vill_i;
+
+  // vsetvli, vsetivli and vsetvl
+  logic cfg_hit;
+  logic [7:0] cfg_zimm;
+  logic cfg_reserved;
+  logic [7:0] cfg_vtype_bits;
+  vtype_t cfg_vtype;
+  logic cfg_vill;
+  vl_t cfg_vlmax;
+  xlen_t cfg_avl;
+  logic cfg_keep_vl;
+  vl_t cfg_vl;
+
+  always_comb begin
+    cfg_hit = 1'b0;
+    cfg_zimm = '0;
+    cfg_reserved = 1'b0;
+    cfg_avl = issue_i.rs1;
+    cfg_keep_vl = 1'b0;
+    if (!insn[31]) begin
+      cfg_hit = 1'b1;
+      cfg_zimm = insn[27:20];
+      cfg_reserved = |insn[30:28];
+      cfg_keep_vl = (field_vs1 == '0) && (field_vd == '0);
+      if (field_vs1 == '0) begin
+        cfg_avl = '1;
+      end
+    end else if (insn[30]) begin
+      cfg_hit = 1'b1;
+      cfg_zimm = insn[27:20];
+      cfg_reserved = |insn[29:28];
+      cfg_avl = XlenW'(field_vs1);
+    end else if (insn[29:25] == '0) begin
+      cfg_hit = 1'b1;
+      cfg_zimm = issue_i.rs2[7:0];
+      cfg_reserved = |issue_i.rs2[XlenW-1:8];
+      cfg_keep_vl = (field_vs1 == '0) && (field_vd == '0);
+      if (field_vs1 == '0) begin
+        cfg_avl = '1;
+      end
+    end
+    cfg_hit = cfg_hit && (funct3 == Opcfg);
+  end
+
+  assign cfg_vtype_bits = cfg_zimm;
+  assign cfg_vill = cfg_reserved || (cfg_vtype_bits[5:4] != 2'b01) || cfg_vtype_bits[2];
+
+  // Compute VLMAX and clamp AVL
+  always_comb begin
+    cfg_vtype = cfg_vill ? '0 : vtype_t'(cfg_vtype_bits);
+    cfg_vlmax = vl_t'(MaxElemsPerReg) << cfg_vtype_bits[1:0];
+    if (cfg_vtype_bits[3]) begin
+      cfg_vlmax = cfg_vlmax >> 1;
+    end
+    if (cfg_vill) begin
+      cfg_vl = '0;
+    end else if (cfg_keep_vl) begin
+      cfg_vl = (vl_i > cfg_vlmax) ? cfg_vlmax : vl_i;
+    end else if ((|cfg_avl[XlenW-1:VlW]) || (cfg_avl[VlW-1:0] > cfg_vlmax)) begin
+      cfg_vl = cfg_vlmax;
+    end else begin
+      cfg_vl = cfg_avl[VlW-1:0];
+    end
+  end
+
+  // Unit-stride and strided loads and stores
+  logic mem_load;
+  logic mem_store;
+  logic mem_eew_ok;
+  logic mem_eew64;
+  logic mem_strided;
+  logic mem_form_ok;
+  logic [2:0] mem_emul_sum;
+  logic [1:0] mem_emul_log;
+  logic mem_legal;
+
+  assign mem_load = (opcode == OpcodeLoadFp);
+  assign mem_store = (opcode == OpcodeStoreFp);
+  assign mem_eew_ok = (funct3 == 3'b110) || (funct3 == 3'b111);
+  assign mem_eew64 = funct3[0];
+  assign mem_strided = (insn[27:26] == 2'b10);
+
+  // Take unmasked unit-stride accesses and strided loads only
+  assign mem_form_ok = (insn[31:28] == '0) && vm &&
+      (((insn[27:26] == 2'b00) && (field_vs2 == '0)) || (mem_strided && mem_load));
+
+  // EMUL is LMUL x EEW / SEW and must lie in 1 to 8
+  assign mem_emul_sum = 3'(lmul_log) + 3'(mem_eew64) - 3'(sew64);
+  assign mem_emul_log = mem_emul_sum[1:0];
+  assign mem_legal = (mem_load || mem_store) && mem_eew_ok && mem_form_ok && !vill_i &&
+      !mem_emul_sum[2] && aligned(
+      field_vd, mem_emul_log
+  );
+
+  // Vector CSR accesses
+  logic csr_hit;
+  logic [11:0] csr_num;
+  logic csr_write;
+  xlen_t csr_source;
+  xlen_t csr_old;
+  logic csr_legal;
+  vl_t csr_vstart;
+
+  assign csr_hit = (opcode == OpcodeSystem) && (funct3[1:0] != 2'b00);
+  assign csr_num = insn[31:20];
+  assign csr_write = (funct3[1:0] == 2'b01) || (field_vs1 != '0);
+  assign csr_source = funct3[2] ? XlenW'(field_vs1) : issue_i.rs1;
+
+  always_comb begin
+    csr_old   = '0;
+    csr_legal = 1'b0;
+    unique case (csr_num)
+      CsrVstart: begin
+        csr_old   = XlenW'(vstart_i);
+        csr_legal = 1'b1;
+      end
+      CsrVl: begin
+        csr_old   = XlenW'(vl_i);
+        csr_legal = !csr_write;
+      end
+      CsrVtype: begin
+        csr_old   = {vill_i, {(XlenW - 9) {1'b0}}, vtype_i};
+        csr_legal = !csr_write;
+      end
+      CsrVlenb: begin
+        csr_old   = XlenW'(Vlen / 8);
+        csr_legal = !csr_write;
+      end
+      default: ;
+    endcase
+    csr_legal = csr_legal && csr_hit;
+  end
+
+  always_comb begin
+    unique case (funct3[1:0])
+      2'b10:   csr_vstart = vl_t'(csr_old | csr_source);
+      2'b11:   csr_vstart = vl_t'(csr_old & ~csr_source);
+      default: csr_vstart = vl_t'(csr_source);
+    endcase
+  end
+
+  // Fence
+  logic fence_hit;
+
+  assign fence_hit = (opcode == OpcodeMiscMem) && (funct3 == 3'b000);
+
+  // Split the register group at vstart and vl
+  logic elem64;
+  logic body_empty;
+  vl_t vl_last;
+  logic [2:0] uop_first;
+  logic [2:0] uop_last;
+
+  assign elem64 = mem_legal ? mem_eew64 : sew64;
+  assign body_empty = (vstart_i >= vl_i);
+  assign vl_last = vl_i - vl_t'(1);
+  assign uop_first = elem64 ? vstart_i[ElemShift-1+:3] : vstart_i[ElemShift+:3];
+  assign uop_last = elem64 ? vl_last[ElemShift-1+:3] : vl_last[ElemShift+:3];
+
+  // Bits past the group only matter when the body is empty
+  logic vl_last_unused;
+
+  assign vl_last_unused = ^vl_last;
+
+  // Build the queue entry
+  logic is_v;
+  logic arith_sel;
+  logic mvxs_sel;
+  logic cfg_sel;
+
+  assign is_v = (opcode == OpcodeV);
+  assign arith_sel = is_v && arith_legal;
+  assign mvxs_sel = is_v && mvxs_legal;
+  assign cfg_sel = is_v && cfg_hit;
+
+  always_comb begin
+    entry_o = '0;
+    entry_o.kind = KindSingle;
+    entry_o.frm = issue_i.frm;
+    entry_o.tag = issue_i.tag;
+    entry_o.moq = moq_i;
+    entry_o.vd = field_vd;
+    entry_o.vs1 = field_vs1;
+    entry_o.vs2 = field_vs2;
+    entry_o.vl = vl_i;
+    entry_o.vstart = vstart_i;
+    entry_o.sew64 = elem64;
+    entry_o.uop_first = uop_first;
+    entry_o.uop_last = uop_last;
+    if (arith_sel) begin
+      entry_o.kind = body_empty ? KindSingle : KindArith;
+      entry_o.op = arith_op;
+      entry_o.fu = arith_fu;
+      entry_o.masked = !vm;
+      entry_o.vs1_valid = arith_vv;
+      entry_o.vs2_valid = 1'b1;
+      entry_o.scalar = arith_scalar;
+    end else if (mvxs_sel) begin
+      entry_o.kind = KindMvXs;
+      entry_o.op = OpMvXs;
+      entry_o.fu = FuXlu;
+      entry_o.vs2_valid = 1'b1;
+    end else if (mem_legal) begin
+      entry_o.kind = body_empty ? KindSingle : (mem_store ? KindStore : KindLoad);
+      entry_o.op   = mem_store ? OpStore : OpLoad;
+      entry_o.fu   = mem_store ? FuStore : FuLoad;
+    end else if (fence_hit) begin
+      entry_o.kind = KindFence;
+      entry_o.op   = OpFence;
+      entry_o.fu   = FuNone;
+    end else if (cfg_sel) begin
+      entry_o.op = OpVset;
+      entry_o.vset = 1'b1;
+      entry_o.vtype = cfg_vtype;
+      entry_o.vill = cfg_vill;
+      entry_o.vl = cfg_vl;
+    end else if (csr_legal) begin
+      entry_o.op = OpCsr;
+      entry_o.has_scalar = 1'b1;
+      entry_o.scalar = csr_old;
+    end else begin
+      entry_o.op   = OpIllegal;
+      entry_o.trap = 1'b1;
+    end
+    if (!(entry_o.kind inside {KindArith, KindLoad, KindStore})) begin
+      entry_o.uop_first = '0;
+      entry_o.uop_last  = '0;
+    end
+  end
+
+  // Build the memory descriptor
+  assign mem_opcode_o = mem_load || mem_store || (opcode == OpcodeMiscMem);
+  assign desc_valid_o = (mem_legal && !body_empty) || fence_hit;
+
+  always_comb begin
+    desc_o = '0;
+    if (fence_hit) begin
+      desc_o.mode = MemFence;
+    end else begin
+      desc_o.store = mem_store;
+      desc_o.mode = mem_strided ? MemStrided : MemUnit;
+      desc_o.eew64 = mem_eew64;
+      desc_o.sew64 = sew64;
+      desc_o.base = issue_i.rs1[AddrW-1:0];
+      desc_o.stride = issue_i.rs2;
+      desc_o.vl = vl_i;
+      desc_o.vstart = vstart_i;
+      desc_o.nregs = 4'(4'd1 << mem_emul_log);
+      desc_o.early = mem_load;
+    end
+  end
+
+  // Update vtype, vl and vstart
+  assign vset_o = cfg_sel;
+  assign vset_vtype_o = cfg_vtype;
+  assign vset_vill_o = cfg_vill;
+  assign vset_vl_o = cfg_vl;
+  assign vstart_we_o = arith_sel || mvxs_sel || mem_legal || cfg_sel || (csr_legal && csr_write &&
+                                                                         (csr_num == CsrVstart));
+  assign vstart_o = csr_legal ? csr_vstart : '0;
+
+endmodule
