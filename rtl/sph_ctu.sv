@@ -30,4 +30,55 @@ module sph_ctu
     output logic [NumCtx-1:0][ElemOpsW-1:0] ctu_cfg_elem_ops_o
 );
 
+  logic   [NumCtx-1:0] rob_ctu_trap_req;
+  flush_t [NumCtx-1:0] rob_ctu_flush;
+  logic   [NumCtx-1:0] ctu_rob_flush_grant;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : gen_rob
+    sph_ctu_rob u_rob (
+        .clk_i                (clk_i),
+        .rst_ni               (rst_ni),
+        .ctx_i                (ctx_t'(c)),
+        .issue_rob_alloc_i    (issue_ctu_alloc_i),
+        .rob_issue_tail_o     (ctu_issue_rob_tail_o[c]),
+        .rob_issue_full_o     (ctu_issue_rob_full_o[c]),
+        .lg_rob_done_i        (lg_ctu_done_i),
+        .lsq_rob_done_i       (lsq_ctu_done_i),
+        .xlu_rob_done_i       (xlu_ctu_done_i),
+        .lsq_rob_store_err_i  (lsq_all_store_err_i),
+        .rob_ctu_trap_req_o   (rob_ctu_trap_req[c]),
+        .rob_ctu_flush_o      (rob_ctu_flush[c]),
+        .ctu_rob_flush_grant_i(ctu_rob_flush_grant[c]),
+        .rob_all_epoch_o      (ctu_all_epoch_o[c]),
+        .rob_all_commit_o     (ctu_all_commit_o[c]),
+        .rob_cfg_elem_ops_o   (ctu_cfg_elem_ops_o[c]),
+        .rob_core_cmpl_valid_o(ctu_core_cmpl_valid_o[c]),
+        .rob_core_cmpl_o      (ctu_core_cmpl_o[c]),
+        .core_rob_cmpl_ready_i(core_ctu_cmpl_ready_i[c])
+    );
+  end
+
+  // Grant one flush per cycle
+  // Fixed priority is enough here because a context that has just trapped holds its issue
+  // until the core acknowledges, so it cannot trap again in the next cycle.
+  always_comb begin
+    ctu_rob_flush_grant = '0;
+    for (int c = NumCtx - 1; c >= 0; c--) begin
+      if (rob_ctu_trap_req[c]) begin
+        ctu_rob_flush_grant = '0;
+        ctu_rob_flush_grant[c] = 1'b1;
+      end
+    end
+  end
+
+  // Select the granted flush
+  always_comb begin
+    ctu_all_flush_o = '0;
+    for (int c = 0; c < NumCtx; c++) begin
+      if (ctu_rob_flush_grant[c]) begin
+        ctu_all_flush_o = rob_ctu_flush[c];
+      end
+    end
+  end
+
 endmodule
