@@ -21,4 +21,179 @@ module sph_cfg
     output logic              cfg_irq_o
 );
 
+  // Global register indices, offset divided by 4
+  localparam logic [5:0] RegId = 6'h00;
+  localparam logic [5:0] RegBuild = 6'h01;
+  localparam logic [5:0] RegIrqStatus = 6'h02;
+
+  localparam logic [31:0] IdValue = 32'h5350_4856;
+  localparam logic [31:0] BuildValue = {
+    16'(Vlen), 4'(NumPorts), 4'(LanesPerLg), 4'(NumLg), 4'(NumCtx)
+  };
+
+  // Context blocks start at 0x100 and are 0x80 apart
+  localparam int BlockW = 5;
+  localparam logic [BlockW-1:0] FirstBlock = 5'd2;
+
+  // Minimum sums are checked against these resources
+  localparam int RsSumW = 8;
+  localparam int RdTrkSumW = 11;
+  localparam int WrTrkSumW = 10;
+  localparam int SdbSumW = 8;
+  localparam int RdTrkFloor = 8;
+  localparam int SdbFloor = 3;
+
+  logic active_q;
+  logic access;
+  logic write_access;
+  logic read_access;
+  logic [BlockW-1:0] block;
+  logic [BlockW-1:0] block_offset;
+  logic global_sel;
+  logic [NumCtx-1:0] ctx_sel;
+  logic [4:0] ctx_index;
+  logic [5:0] global_index;
+
+  logic [NumCtx-1:0] bus_ctx_wr_en;
+  logic [NumCtx-1:0] bus_ctx_rd_en;
+  logic [NumCtx-1:0][31:0] ctx_bus_rdata;
+  logic [NumCtx-1:0] ctx_bus_mapped;
+  ctx_cfg_t [NumCtx-1:0] ctx_bus_proposed;
+  ctx_cfg_t [NumCtx-1:0] candidate;
+  logic [NumCtx-1:0] ctx_irq;
+
+  logic [31:0] global_rdata;
+  logic global_mapped;
+  logic [31:0] rdata;
+  logic mapped;
+  logic refused;
+  logic floor_violation;
+  logic [RsSumW-1:0] rs_sum;
+  logic [RdTrkSumW-1:0] rdtrk_sum;
+  logic [WrTrkSumW-1:0] wrtrk_sum;
+  logic [SdbSumW-1:0] sdb_sum;
+
+  // Hold ready low until the first edge after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else if (!active_q) begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // Decode the access
+  assign access = active_q && apb_cfg_req_i.psel && apb_cfg_req_i.penable;
+  assign write_access = access && apb_cfg_req_i.pwrite;
+  assign read_access = access && !apb_cfg_req_i.pwrite;
+  assign block = apb_cfg_req_i.paddr[11:7];
+  assign block_offset = block - FirstBlock;
+  assign global_sel = (apb_cfg_req_i.paddr[11:8] == 4'h0);
+  assign ctx_index = apb_cfg_req_i.paddr[6:2];
+  assign global_index = apb_cfg_req_i.paddr[7:2];
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      ctx_sel[c] = (block >= FirstBlock) && (block_offset == BlockW'(c));
+    end
+  end
+
+  // Read global registers
+  always_comb begin
+    global_rdata  = '0;
+    global_mapped = 1'b1;
+    unique case (global_index)
+      RegId: global_rdata = IdValue;
+      RegBuild: global_rdata = BuildValue;
+      RegIrqStatus: global_rdata = 32'(ctx_irq);
+      default: global_mapped = 1'b0;
+    endcase
+  end
+
+  // Select read data
+  always_comb begin
+    rdata  = '0;
+    mapped = global_sel && global_mapped;
+    if (mapped) begin
+      rdata = global_rdata;
+    end
+    for (int c = 0; c < NumCtx; c++) begin
+      if (ctx_sel[c] && ctx_bus_mapped[c]) begin
+        mapped = 1'b1;
+        rdata  = ctx_bus_rdata[c];
+      end
+    end
+  end
+
+  // Check minimums of the configuration after the write
+  // Only the written context can break a floor, because every accepted write keeps them.
+  always_comb begin
+    rs_sum = '0;
+    rdtrk_sum = '0;
+    wrtrk_sum = '0;
+    sdb_sum = '0;
+    floor_violation = 1'b0;
+    for (int c = 0; c < NumCtx; c++) begin
+      candidate[c] = ctx_sel[c] ? ctx_bus_proposed[c] : cfg_all_ctx_o[c];
+      if (candidate[c].enable) begin
+        rs_sum = rs_sum + RsSumW'(candidate[c].rs_min);
+        rdtrk_sum = rdtrk_sum + RdTrkSumW'(candidate[c].rdtrk_min);
+        wrtrk_sum = wrtrk_sum + WrTrkSumW'(candidate[c].wrtrk_min);
+        sdb_sum = sdb_sum + SdbSumW'(candidate[c].sdb_min);
+        if (ctx_sel[c] && ((candidate[c].rdtrk_min < 8'(RdTrkFloor)) ||
+                           (candidate[c].sdb_min < 5'(SdbFloor)))) begin
+          floor_violation = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign refused = floor_violation || (rs_sum > RsSumW'(RsEntries)) ||
+      (rdtrk_sum > RdTrkSumW'(NumRdTrk)) || (wrtrk_sum > WrTrkSumW'(NumWrTrk)) ||
+      (sdb_sum > SdbSumW'(NumSdbSlots));
+
+  // Steer the access to one context block
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      bus_ctx_wr_en[c] = write_access && ctx_sel[c] && !refused;
+      bus_ctx_rd_en[c] = read_access && ctx_sel[c];
+    end
+  end
+
+  for (genvar c = 0; c < NumCtx; c++) begin : gen_ctx
+    sph_cfg_ctx u_ctx (
+        .clk_i              (clk_i),
+        .rst_ni             (rst_ni),
+        .ctx_i              (ctx_t'(c)),
+        .bus_ctx_wr_en_i    (bus_ctx_wr_en[c]),
+        .bus_ctx_rd_en_i    (bus_ctx_rd_en[c]),
+        .bus_ctx_index_i    (ctx_index),
+        .bus_ctx_wdata_i    (apb_cfg_req_i.pwdata),
+        .bus_ctx_wstrb_i    (apb_cfg_req_i.pstrb),
+        .ctx_bus_rdata_o    (ctx_bus_rdata[c]),
+        .ctx_bus_mapped_o   (ctx_bus_mapped[c]),
+        .ctx_bus_proposed_o (ctx_bus_proposed[c]),
+        .ctx_all_cfg_o      (cfg_all_ctx_o[c]),
+        .ctu_ctx_elem_ops_i (ctu_cfg_elem_ops_i[c]),
+        .issue_ctx_stall_i  (issue_cfg_stall_i[c]),
+        .lsq_ctx_mem_stall_i(lsq_cfg_mem_stall_i[c]),
+        .lsq_ctx_store_err_i(lsq_all_store_err_i),
+        .ctx_core_error_o   (cfg_core_error_o[c]),
+        .ctx_irq_o          (ctx_irq[c])
+    );
+  end
+
+  // Answer in the access phase
+  assign cfg_apb_rsp_o = '{
+          pready: active_q,
+          prdata: (read_access && mapped) ? rdata : '0,
+          pslverr: access && (!mapped || (write_access && refused))
+      };
+
+  assign cfg_irq_o = |ctx_irq;
+
+  // Ignore protection and the byte offset within a word
+  logic unused_bus;
+  assign unused_bus = ^{apb_cfg_req_i.pprot, apb_cfg_req_i.paddr[1:0]};
+
 endmodule
