@@ -187,9 +187,12 @@ Configuration port
      - ``apb_rsp_t``: ``pready``, ``prdata``, ``pslverr``.
 
 The slave follows APB4. It answers every access in its access phase with
-``pready`` high, with no wait states. Byte strobes are honoured on every
-writable register. An access to an unmapped address reads 0, ignores writes
-and sets ``pslverr``. The register map is in `Registers`_.
+``pready`` high, with no wait states. ``pready`` is low during reset and in
+the first cycle after it. Byte strobes are honoured on every writable
+register, ``paddr[1:0]`` and ``pprot`` are ignored, and writes to read-only
+registers are ignored without an error. An access to an unmapped address
+reads 0, ignores writes and sets ``pslverr``. The register map is in
+`Registers`_.
 
 Memory ports
 ------------
@@ -385,7 +388,13 @@ registers at ``0x100 + 0x80 * c``. All registers are 32 bits.
 A write that would make the sum of enabled contexts' minimums exceed a
 resource, or sets a read-tracker minimum below 8 or a store-slot minimum below
 3 on an enabled context, is refused with ``pslverr`` and leaves the register
-unchanged. A changed minimum or cap applies to allocations after the write.
+unchanged. A CTRL write that enables a context is refused in the same way
+when the context's own minimums are below those floors or would overflow a
+resource. The counters are 64 bits (ELEMOPS) and 32 bits (DSTALL, MSTALL),
+saturate at all ones, and lag the counted event by one cycle. Reading
+ELEMOPS_LO latches the high half, which ELEMOPS_HI then returns, so the pair
+reads as one value. A store error in the cycle that ERR_STATUS is cleared
+sets the status again and records its own address. A changed minimum or cap applies to allocations after the write.
 A context already above a new limit allocates no more until it is below it.
 Changing a window while the context has memory work in flight is allowed, and
 each element is checked against the window in force when its address is

@@ -1,0 +1,71 @@
+# Sphene-VPU build and test
+
+include tools/tools.mk
+
+BUILD ?= build
+BUILDS ?= large small
+JOBS ?= $(shell nproc)
+SEEDS ?= 1
+TESTS ?= dv/tests/list.txt
+KNOWN ?= dv/tests/known_issues.txt
+PYTHON ?= python3
+
+RTL_large := rtl/sph_vpu_large.f
+RTL_small := rtl/sph_vpu_small.f
+CHECK_F := rtl/sph_check.f
+MODELS_F := rtl/sph_models.f
+TB_F := dv/tb.f
+TB_C := dv/model/sph_ref_fp.c
+
+VERILATOR ?= verilator
+SLANG ?= slang
+VERILATOR_LINT := $(VERILATOR) --lint-only -Wall lint/verilator.vlt --top-module sph_vpu
+VERILATOR_TB := $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal \
+	-Wno-lint -Wno-style --top-module sph_tb -CFLAGS -O1 -x-assign unique -x-initial unique
+
+.PHONY: all ci lint test test-verilator test-sim elab clean $(addprefix lint-,$(BUILDS)) \
+	$(addprefix elab-,$(BUILDS))
+
+all: ci
+
+ci: lint test elab
+
+# Lint both builds
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	@echo "lint: $* build"
+	$(VERILATOR_LINT) -f $(RTL_$*) -f $(MODELS_F)
+	$(SLANG) --top sph_vpu -f $(RTL_$*) -f $(MODELS_F) -f $(CHECK_F) -q
+
+# Elaborate both builds under the chip rules
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@echo "elab: $* build"
+	$(ELAB_CMD) $(ELAB_MODELS_FLAG) $(shell cat $(MODELS_F)) -f $(RTL_$*)
+
+# Self-checking tests in Verilator and in the simulator, both builds
+test: test-verilator test-sim
+
+test-verilator:
+	@set -e; for b in $(BUILDS); do \
+	  $(PYTHON) dv/run_tests.py --label verilator-$$b --list $(TESTS) --known $(KNOWN) \
+	    --seeds $(SEEDS) --jobs $(JOBS) --log-dir $(BUILD)/verilator_$$b \
+	    --build "$(VERILATOR_TB) -Mdir $(BUILD)/verilator_$$b/obj -o sim \
+	      -f $(RTL_$$b) -f $(CHECK_F) -f $(MODELS_F) -f $(TB_F) $(TB_C)" \
+	    --run "$(BUILD)/verilator_$$b/obj/sim +test={test} +seed={seed} \
+	      +verilator+rand+reset+2 +verilator+seed+{seed}"; \
+	done
+
+test-sim:
+	@set -e; for b in $(BUILDS); do \
+	  $(PYTHON) dv/run_tests.py --label sim-$$b --list $(TESTS) --known $(KNOWN) \
+	    --seeds $(SEEDS) --jobs $(JOBS) --log-dir $(BUILD)/sim_$$b \
+	    --build "true" \
+	    --run "$(call SIM_RUN,{seed},$(BUILD)/sim_$$b/cache) -f $(RTL_$$b) -f $(CHECK_F) -f $(MODELS_F) -f $(TB_F) \
+	      $(TB_C) +test={test} +seed={seed}"; \
+	done
+
+clean:
+	rm -rf $(BUILD)

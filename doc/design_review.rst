@@ -1,0 +1,194 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had only
+the requirements and the plan, and again later from the plan alone. Each
+finding below has a failing case worked through the plan, its severity, the
+fix or the reason for none, and the test or run that covers it. "Not covered
+yet" means that the part is not built or that no test exercises the case so
+far, and the case is in the test plan (doc/test_plan.rst).
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 9 30 27
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Two or four contexts run SpMV with LMUL 8 loads behind a gather.
+       Early loads take every read tracker, and the gather finds none,
+       because its reserve lived in the shared pool.
+     - Serious, deadlock
+     - Read-tracker minimum of at least 8 per port for an enabled context.
+       Early loads never take the last 8 of their own minimum, and a
+       dispatched request beats an early one within a context.
+     - Not covered yet (gathers are not built).
+   * - 2
+     - ``vsetvli e64,m8``, a gather faulting at element 100, and a younger
+       ``vsetvli e32,m1`` already decoded. After the flush decode kept
+       e32/m1 and a stale vstart.
+     - Serious, wrong data
+     - vsetvl forms take ROB entries and update a committed vtype, vl and
+       vill, which a flush copies back to decode. Decode clears vstart once
+       the instruction that used it is cracked.
+     - Not covered yet (the younger-vsetvl variant with a unit-stride fault
+       is in the test plan).
+   * - 3
+     - A committed ``vse64`` waits for B, an illegal instruction traps, and
+       a ``vle64`` of the same address follows the trap-acknowledge. The
+       flush had cleared the store's order entry, so the load read stale
+       memory.
+     - Serious, ordering
+     - A flush clears only uncommitted order entries. Committed stores keep
+       their entries and byte holds until the last B response.
+     - Not covered yet.
+   * - 4
+     - ``vsoxei64`` with index 3 equal to index 20, or all 64 indices equal.
+       The groups' writes left on different IDs with no hold.
+     - Serious, last-wins invariant
+     - Every write burst waits for the B of any earlier write of its context
+       with overlapping bytes on that port.
+     - Not covered yet (scatters are not built).
+   * - 5
+     - ``vle64ff`` with vl 512 where element 200 on returns DECERR trapped
+       instead of trimming vl.
+     - Moderate, wrong result
+     - Decode waits until every line of the load has returned or been cut,
+       then trims vl, and traps only at element 0.
+     - Not covered yet (fault-only-first loads are not built).
+   * - 6
+     - Three gathering contexts stretch a victim's 16 beats per port to 64
+       cycles, and memory queueing adds about 20, for about 1.6 times the
+       unloaded latency.
+     - Serious, target
+     - Trackers are allocated only as AR or AW issue, and deficit
+       arbitration keeps a bounded burst credit for an idle context.
+     - Not covered yet (isolation measurement).
+   * - 7
+     - ``vle32 v4``, ``vsll.vi v4`` at e32/m4, then ``vluxei32`` at e64/m8.
+       Micro-op 1 reads rows 2 and 3 of v4 but was woken by rows 0 and 1.
+     - Serious, wrong data
+     - Rename records the index tags, first row and row count, and each
+       step checks exactly the rows it reads.
+     - Not covered yet (indexed accesses are not built).
+   * - 8
+     - ``vmv8r.v v8, v16`` with vl 37 dropped micro-ops 1 to 7.
+     - Moderate, wrong data
+     - Whole-register moves, loads and stores use n x VLEN / EEW elements
+       whatever vl is. vstart still applies.
+     - Not covered yet (whole-register forms are not built).
+   * - 9
+     - ``vsuxei64`` at SEW 64 needs 512 bytes of data and 512 of indices in
+       one slot of 512 bytes.
+     - Serious, overflow
+     - An indexed store reserves 1 plus its index span (2 or 3 slots), and
+       every enabled context's minimum is at least 3 slots.
+     - Not covered yet (indexed stores are not built).
+   * - 10
+     - At weights 1:1:2:4 a SEW 32 context does twice the element-operations
+       per row of a SEW 64 one.
+     - Moderate, fairness with mixed kernels
+     - None in the arbiters. Costs stay in each resource's own unit, because
+       element costs would give gathers eight times a unit-stride victim's
+       bandwidth. The target is measured on like kernels and mixed kernels
+       are reported.
+     - Not covered yet (fairness measurement).
+   * - 11
+     - Contexts at weights 4 and 1 running the throughput loop split the
+       shared RS entries about 67:33, because the loser of a freed entry left
+       arbitration without credit.
+     - Serious, fairness
+     - A context whose head waits only on a shared resource stays a
+       requester and keeps gaining credit, and a freed shared resource goes
+       to the waiting context with the most credit.
+     - Not covered yet (fairness measurement).
+   * - 12
+     - A SEW 32 gather whose elements 0 and 1 return 120 cycles apart needs
+       a half-word write, and the register-file macros have no write mask.
+     - Moderate, buildability
+     - Half-word writes are read-modify-write in the lane group with
+       forwarding, and a load row's old-destination copy runs after its
+       active elements land. Splitting each bank into two 32-bit macros was
+       not taken, because it doubles the macro count for a case the
+       throughput loop never hits.
+     - Not covered yet.
+   * - 13
+     - Two compare-exchange layers per sorter stage take about 2.8 ns at the
+       slow corner.
+     - Moderate, timing
+     - One layer per stage, ten stages plus the merge stages.
+     - Not covered yet (sorter timing run).
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 9 30 27
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 14
+     - ``vsuxei64`` fed by a slow FMA, then ``vluxei64`` on the same table,
+       both at LMUL 8. The gather's sorted groups cannot request lines past
+       the scatter, fill the sorter and its output, and the scatter's drain
+       then waits behind them. Every context's indexed and strided work
+       stops.
+     - Serious, deadlock
+     - Sorted groups wait in per-context load and store buffers behind the
+       sorter. A group enters the sorter only when its buffer has room, and
+       store drains pass blocked loads.
+     - Not covered yet (indexed accesses are not built).
+   * - 15
+     - ``vredsum.vs v10, v8, v1`` at LMUL 4 reads v8 to v11, but micro-op 0
+       renames v10 before micro-op 2 reads it. Masked compares and
+       reductions writing v0 trapped as illegal.
+     - Serious, wrong data
+     - Reductions and compares capture every source and mask tag before the
+       destination is renamed, and free the old destination when the last
+       micro-op commits. Decode allows vd = v0 for masked compares and
+       reductions.
+     - Not covered yet (reductions and compares are not built).
+   * - 16
+     - With vl = 0, ``vmv.x.s`` was dropped with every other micro-op past
+       vl, and the core got a stale scalar with good status.
+     - Serious, wrong data
+     - A micro-op that returns a scalar is never dropped. ``vmv.x.s`` and
+       ``vfmv.f.s`` ignore vl and vstart, ``vcpop.m`` returns 0 and
+       ``vfirst.m`` returns -1 at vl = 0.
+     - Not covered yet.
+   * - 17
+     - One context's FP32 ``vfredosum`` holds the cross-lane unit for about
+       192 cycles a step, so another context's masked LMUL 8 ``vadd.vv``
+       waits about 1,500 cycles for its mask steps.
+     - Serious, isolation
+     - The cross-lane unit arbitrates every cycle and keeps an ordered sum's
+       row and accumulator per context, so other contexts use it while an
+       add is in flight.
+     - Not covered yet (reductions are not built).
+   * - 18
+     - Four contexts enabled, three idle. Each idle one keeps its minimum of
+       3 store slots, so the active one holds 7 of 16, and its LMUL 8 loop
+       reaches about 70% of the throughput target.
+     - Serious, target
+     - The large build's store data buffer has 32 slots, so one active
+       context holds at least 23 beside three minimums.
+     - Not covered yet (throughput measurement).
+   * - 19
+     - Three contexts fill the shared register pool with architectural state
+       and go idle. A fourth context's LMUL 8 loop then reaches at most 76%,
+       although an idle context's share should go to the others.
+     - Serious, isolation
+     - Rename moves architectural state from shared registers into free
+       private registers of the same context with copy micro-ops, also
+       while the context is idle, and returns the shared registers.
+     - Not covered yet.

@@ -1,0 +1,109 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults for the mutant table."""
+
+import argparse
+import pathlib
+import re
+import subprocess
+import sys
+
+# Fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    (">=", ">"),
+    ("<=", "<"),
+    (" < ", " <= "),
+    (" > ", " >= "),
+    (" + ", " - "),
+    (" - ", " + "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    (" & ", " | "),
+    (" | ", " & "),
+    ("!", ""),
+    ("~", ""),
+]
+
+CONTROL = re.compile(r"\b(if|else if|case|valid|ready|en\b|_en|state|grant|full|empty|flush|"
+                     r"epoch|commit|head|tail|count|credit)\b|valid|ready|_en[_ ]|state")
+SKIP = re.compile(r"^\s*(//|import|module|endmodule|input|output|parameter|localparam|typedef|"
+                  r"`|\.|assert|assume|cover|property|\$)")
+
+UNITS = {
+    "issue": "rtl/sph_issue*.sv",
+    "rs_bank": "rtl/sph_rs_*.sv",
+    "lane_group": "rtl/sph_l[ag]_*.sv",
+    "xlu": "rtl/sph_xlu*.sv",
+    "isc": "rtl/sph_isc*.sv",
+    "lsq": "rtl/sph_lsq*.sv",
+    "ctu": "rtl/sph_ctu*.sv",
+    "cfg": "rtl/sph_cfg*.sv",
+}
+
+
+def candidates(root):
+    rows = []
+    for unit, pattern in UNITS.items():
+        files = sorted(set(root.glob(pattern)) | set(root.glob(pattern.replace("_*", ""))))
+        for path in files:
+            if "<=" not in path.read_text() and "assign" not in path.read_text():
+                continue
+            for number, text in enumerate(path.read_text().splitlines(), 1):
+                if SKIP.match(text) or "<=" not in text and "=" not in text and "if" not in text:
+                    continue
+                for old, new in OPERATORS:
+                    if old in text.split("//", 1)[0]:
+                        kind = "control" if CONTROL.search(text) else "data"
+                        rows.append((unit, str(path.relative_to(root)), number, kind, text,
+                                     text.replace(old, new, 1)))
+                        break
+    return rows
+
+
+def shuf(lines, seed, count):
+    seed_file = pathlib.Path("build/mutant_seed")
+    seed_file.parent.mkdir(exist_ok=True)
+    seed_file.write_bytes((str(seed) * 4096).encode())
+    out = subprocess.run(["shuf", "-n", str(count), f"--random-source={seed_file}"],
+                         input="\n".join(lines), capture_output=True, text=True, check=True)
+    return out.stdout.splitlines()
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", type=int, default=20261220)
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--table", default="dv/mutants/table.tsv")
+    args = parser.parse_args()
+
+    root = pathlib.Path(".")
+    table = pathlib.Path(args.table)
+    existing = table.read_text().splitlines()[1:] if table.exists() else []
+    taken = {(r.split("\t")[2], r.split("\t")[3]) for r in existing}
+    rows = [r for r in candidates(root) if (r[1], str(r[2])) not in taken]
+    keys = [f"{r[1]}:{r[2]}" for r in rows]
+    by_key = dict(zip(keys, rows))
+
+    # Draw half control, half data lines
+    picked = []
+    for kind in ("control", "data"):
+        pool = [k for k in keys if by_key[k][3] == kind]
+        picked += shuf(pool, args.seed, args.count // 2)
+    print(f"drew {len(picked)} lines from {len(keys)} candidates")
+
+    header = "id\tunit\tfile\tline\tkind\told\tnew\ttest"
+    start = len(existing)
+    out = [header] + existing
+    for index, key in enumerate(picked, start + 1):
+        unit, path, number, kind, old, new = by_key[key]
+        out.append(f"M{index:02d}\t{unit}\t{path}\t{number}\t{kind}\t{old.strip()}\t{new.strip()}\t")
+    table.write_text("\n".join(out) + "\n")
+    print(f"wrote {table}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

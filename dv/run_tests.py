@@ -1,0 +1,113 @@
+#!/usr/bin/env python3
+"""Build the testbench once, run every listed test and summarize."""
+
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import shlex
+import subprocess
+import sys
+import time
+
+
+def read_list(path):
+    names = []
+    for line in pathlib.Path(path).read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if line:
+            names.append(line.split()[0])
+    return names
+
+
+def read_known(path):
+    known = {}
+    if path and pathlib.Path(path).exists():
+        for line in pathlib.Path(path).read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
+def run_one(run_cmd, test, seed, log_dir, timeout):
+    log = log_dir / f"{test}.seed{seed}.log"
+    cmd = run_cmd.format(test=test, seed=seed)
+    start = time.time()
+    try:
+        with open(log, "w") as out:
+            proc = subprocess.run(cmd, shell=True, stdout=out, stderr=subprocess.STDOUT,
+                                  timeout=timeout)
+        code = proc.returncode
+    except subprocess.TimeoutExpired:
+        code = "wall-clock time-out"
+    text = log.read_text(errors="replace")
+    passed = code == 0 and f"TEST PASSED: {test}" in text and "TEST FAILED" not in text
+    reason = ""
+    if not passed:
+        lines = [l for l in text.splitlines() if "TEST FAILED" in l or "Error" in l
+                 or "error" in l or "Assertion" in l]
+        reason = lines[0].strip() if lines else f"exit {code}, no pass line"
+    return test, seed, passed, reason, time.time() - start, log
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--label", required=True)
+    parser.add_argument("--build", required=True, help="command that builds the testbench")
+    parser.add_argument("--run", required=True, help="command with {test} and {seed}")
+    parser.add_argument("--list", required=True)
+    parser.add_argument("--known", default="")
+    parser.add_argument("--seeds", default="1")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--log-dir", required=True)
+    parser.add_argument("--timeout", type=int, default=600)
+    args = parser.parse_args()
+
+    log_dir = pathlib.Path(args.log_dir)
+    log_dir.mkdir(parents=True, exist_ok=True)
+    tests = read_list(args.list)
+    known = read_known(args.known)
+    seeds = [int(s) for s in args.seeds.split(",")]
+
+    # Build once
+    print(f"[{args.label}] building", flush=True)
+    build_log = log_dir / "build.log"
+    with open(build_log, "w") as out:
+        code = subprocess.run(args.build, shell=True, stdout=out, stderr=subprocess.STDOUT).returncode
+    if code != 0:
+        print(build_log.read_text(errors="replace")[-4000:])
+        print(f"[{args.label}] build failed, see {build_log}")
+        print(f"0 passed, {len(tests) * len(seeds)} failed")
+        return 1
+
+    # Run every test and seed
+    passed = failed = known_failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, args.run, t, s, log_dir, args.timeout)
+                   for t in tests for s in seeds]
+        for fut in concurrent.futures.as_completed(futures):
+            test, seed, ok, reason, secs, log = fut.result()
+            if ok:
+                passed += 1
+                note = "  (listed as a known issue, now passes)" if test in known else ""
+                print(f"[{args.label}] PASS {test} seed {seed} {secs:.0f}s{note}", flush=True)
+            elif test in known:
+                known_failed += 1
+                print(f"[{args.label}] KNOWN FAIL {test} seed {seed}: {known[test]} ({log})",
+                      flush=True)
+            else:
+                failed += 1
+                print(f"[{args.label}] FAIL {test} seed {seed}: {reason} ({log})", flush=True)
+
+    if passed + failed + known_failed == 0:
+        print(f"[{args.label}] no test ran")
+        return 1
+    print(f"[{args.label}] {known_failed} known failures")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
