@@ -1,0 +1,5 @@
+dv/model/sph_ref_pkg.sv
+dv/tb/sph_tb_if.sv
+dv/tb/sph_tb_pkg.sv
+dv/tests/sph_tests_pkg.sv
+dv/tb/sph_tb.sv
