@@ -82,7 +82,8 @@ destination register without waiting for older vector work. vl is computed as
 ``min(AVL, VLMAX)``. A vtype the block does not support (SEW other than 32 or
 64, reserved LMUL, fractional LMUL, a reserved bit set) sets vill and returns
 vl 0. With ``rs1 = x0`` and ``rd != x0`` AVL is taken as VLMAX, and with both
-``x0`` vl is kept.
+``x0`` vl is kept. Software must not use the form with both ``x0`` to change
+VLMAX, which RVV reserves. A CSR access neither uses nor clears vstart.
 
 A context whose enable bit is clear keeps its ready low.
 
@@ -228,8 +229,10 @@ Every transaction is an INCR burst of 64-byte beats (``size`` 6) of 1 to 4
 beats, aligned to 64 bytes, that stays inside one 256-byte chunk. A 64-byte
 line at address ``a`` always goes to port ``(a / 256) mod NumPorts``.
 ``cache`` is 0b0011 and ``prot`` is 0b010 (non-secure, unprivileged, data).
-Read responses may return in any order across IDs. IDs in flight are unique
-per port and channel, so the slave may reorder freely. The block issues no
+Read responses may return in any order across IDs, and R beats of different
+IDs may interleave. IDs in flight are unique per port and channel, so the
+slave may reorder freely. W beats may be presented before their AW, by at
+most two bursts per port, so a slave must accept AW without waiting for W. The block issues no
 exclusive or locked accesses. Write strobes name exactly the bytes written,
 and an all-masked store produces no transaction. The block always accepts R
 and B beats, but a slave must not rely on it.
@@ -253,7 +256,9 @@ the instruction trap at that element, and no element at or past it is
 requested. A read response with SLVERR or DECERR makes the load trap at the
 lowest element served by that beat. A B response with SLVERR or DECERR on a
 committed store sets the context's imprecise error status and address,
-raises ``vpu_core_error_o[c]`` and sets ``store_err`` on its next response.
+raises ``vpu_core_error_o[c]`` and sets ``store_err`` on the next response
+that the context queues after the error. ERR_ADDR holds the start address of
+the failing write burst.
 
 Registers
 ---------
