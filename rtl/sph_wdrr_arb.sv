@@ -68,12 +68,15 @@ module sph_wdrr_arb #(
     grant_idx_o = '0;
     grant_valid_o = 1'b0;
     for (int k = 1; k <= N; k++) begin
-      int idx;
-      idx = (int'(last_q) + k) % N;
-      if (!grant_valid_o && eligible_view[idx]) begin
+      logic [IdxW:0] idx;
+      idx = {1'b0, last_q} + (IdxW + 1)'(k);
+      if (idx >= (IdxW + 1)'(N)) begin
+        idx = idx - (IdxW + 1)'(N);
+      end
+      if (!grant_valid_o && eligible_view[idx[IdxW-1:0]]) begin
         grant_valid_o = 1'b1;
-        grant_o[idx]  = 1'b1;
-        grant_idx_o   = IdxW'(idx);
+        grant_o[idx[IdxW-1:0]] = 1'b1;
+        grant_idx_o = idx[IdxW-1:0];
       end
     end
   end
