@@ -6,6 +6,12 @@ rtl/sph_issue_ctx.sv
 rtl/sph_issue_rename.sv
 rtl/sph_issue.sv
 rtl/sph_rs_bank.sv
+rtl/sph_ram_1r1w.sv
+rtl/sph_lg_fadd.sv
+rtl/sph_lg_fpu.sv
+rtl/sph_lg_alu.sv
+rtl/sph_lg_vrf.sv
+rtl/sph_lg_scoreboard.sv
 rtl/sph_lane_group.sv
 rtl/sph_xlu.sv
 rtl/sph_isc_layer.sv

@@ -1,0 +1,1 @@
+rtl/models/fakeregfile_128x64.sv

@@ -1,0 +1,99 @@
+// One-read one-write RAM wrapper
+
+module sph_ram_1r1w #(
+    parameter  int Depth = 96,
+    parameter  int Width = 64,
+    localparam int AddrW = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input  logic             clk_i,
+    input  logic             rd_en_i,
+    input  logic [AddrW-1:0] rd_addr_i,
+    output logic [Width-1:0] rd_data_o,
+    input  logic             wr_en_i,
+    input  logic [AddrW-1:0] wr_addr_i,
+    input  logic [Width-1:0] wr_data_i
+);
+
+  localparam int FlopMaxBits = 4096;
+  localparam int MacroDepth = 128;
+  localparam int MacroWidth = 64;
+  localparam int MacroAddrW = 7;
+  localparam bit UseMacro = (Depth * Width) > FlopMaxBits;
+  localparam int MacroRows = (Depth + MacroDepth - 1) / MacroDepth;
+  localparam int MacroCols = (Width + MacroWidth - 1) / MacroWidth;
+  localparam int PadWidth = MacroCols * MacroWidth;
+  localparam int RowSelW = (MacroRows > 1) ? $clog2(MacroRows) : 1;
+
+  // Same-address bypass
+  logic bypass_q;
+  logic [Width-1:0] bypass_data_q;
+  logic [Width-1:0] array_data;
+  logic collide;
+
+  assign collide = rd_en_i && wr_en_i && (rd_addr_i == wr_addr_i);
+
+  always_ff @(posedge clk_i) begin
+    if (rd_en_i) bypass_q <= collide;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (collide) bypass_data_q <= wr_data_i;
+  end
+
+  // Write-first: a read of the word written in the same cycle returns the new data
+  assign rd_data_o = bypass_q ? bypass_data_q : array_data;
+
+  if (UseMacro) begin : g_macro
+    logic [MacroRows-1:0][PadWidth-1:0] row_data;
+    logic [PadWidth-1:0] wr_data_pad;
+    logic [RowSelW-1:0] rd_row;
+    logic [RowSelW-1:0] wr_row;
+    logic [RowSelW-1:0] rd_row_q;
+
+    assign wr_data_pad = PadWidth'(wr_data_i);
+
+    if (MacroRows > 1) begin : g_rows
+      assign rd_row = RowSelW'(rd_addr_i >> MacroAddrW);
+      assign wr_row = RowSelW'(wr_addr_i >> MacroAddrW);
+    end else begin : g_one_row
+      assign rd_row = '0;
+      assign wr_row = '0;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (rd_en_i) rd_row_q <= rd_row;
+    end
+
+    for (genvar r = 0; r < MacroRows; r++) begin : g_row
+      for (genvar c = 0; c < MacroCols; c++) begin : g_col
+        fakeregfile_128x64 u_macro (
+            .rclk     (clk_i),
+            .ren_in   (rd_en_i && (rd_row == RowSelW'(r))),
+            .raddr_in (MacroAddrW'(rd_addr_i)),
+            .rdata_out(row_data[r][c*MacroWidth+:MacroWidth]),
+            .wclk     (clk_i),
+            .wen_in   (wr_en_i && (wr_row == RowSelW'(r))),
+            .waddr_in (MacroAddrW'(wr_addr_i)),
+            .wdata_in (wr_data_pad[c*MacroWidth+:MacroWidth]),
+            .wmask_in ({MacroWidth{1'b1}})
+        );
+      end
+    end
+
+    assign array_data = row_data[rd_row_q][Width-1:0];
+  end else begin : g_flops
+    logic [Width-1:0] mem_q[Depth];
+    logic [Width-1:0] rd_data_q;
+
+    always_ff @(posedge clk_i) begin
+      if (wr_en_i) mem_q[wr_addr_i] <= wr_data_i;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (rd_en_i) rd_data_q <= mem_q[rd_addr_i];
+    end
+
+    assign array_data = rd_data_q;
+  end
+
+endmodule
