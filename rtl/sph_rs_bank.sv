@@ -2,6 +2,7 @@
 
 module sph_rs_bank
   import sph_pkg::*;
+  import sph_rs_pkg::*;
 (
     input logic   clk_i,
     input logic   rst_ni,
@@ -28,5 +29,371 @@ module sph_rs_bank
     output lg_xfer_t rs_lg_xfer_o,
     input  logic     lg_rs_xfer_ready_i
 );
+
+  localparam int GroupHalves = 2 * LanesPerLg;
+  localparam int PathOp = 0;
+  localparam int PathXfer = 1;
+
+  // Broadcasts
+  row_post_t post;
+  rs_mask_t mask;
+
+  // Dispatch
+  logic dispatch;
+  rs_kind_e dispatch_kind;
+  rs_slot_t dispatch_slot;
+  lg_halves_t [RowsPerReg-1:0] dispatch_body;
+  logic [RsEntries-1:0] entry_alloc;
+  logic [RsEntries-1:0] entry_free;
+
+  // Entries
+  logic [RsEntries-1:0] entry_valid;
+  logic [RsEntries-1:0] entry_eligible;
+  logic [RsEntries-1:0] entry_issue;
+  rs_info_t [RsEntries-1:0] entry_info;
+  ctx_t [RsEntries-1:0] entry_ctx;
+  row_t [RsEntries-1:0] entry_row;
+  lg_halves_t [RsEntries-1:0] entry_active;
+
+  // Select
+  logic [1:0][RsEntries-1:0] path_req;
+  logic [1:0][RsEntries-1:0] path_oldest;
+  logic [1:0][RsEntries-1:0] path_pick;
+  logic [1:0] path_pick_valid;
+  logic [1:0] path_advance;
+  logic [1:0] path_free;
+  ctx_t [1:0] path_free_ctx;
+  rs_info_t [1:0] pick_info;
+  row_t [1:0] pick_row;
+  lg_halves_t pick_active;
+
+  // Output registers
+  logic op_valid_q;
+  logic op_valid_d;
+  lg_op_t op_q;
+  lg_op_t op_d;
+  logic op_flush;
+  logic xfer_valid_q;
+  logic xfer_valid_d;
+  lg_xfer_t xfer_q;
+  lg_xfer_t xfer_d;
+  logic xfer_flush;
+
+  // Fields read by other receivers of the micro-op and the flush
+  logic unused_inputs;
+  assign unused_inputs = ^{
+    issue_all_uop_i.uop_last,
+    issue_all_uop_i.vd_valid,
+    issue_all_uop_i.v0,
+    issue_all_uop_i.moq,
+    issue_all_uop_i.idx_valid,
+    issue_all_uop_i.idx0,
+    issue_all_uop_i.idx1,
+    issue_all_uop_i.idx_first_row,
+    issue_all_uop_i.idx_rows,
+    ctu_all_flush_i.vtype,
+    ctu_all_flush_i.vill,
+    ctu_all_flush_i.vl,
+    ctu_all_flush_i.vstart
+  };
+
+  // Ignore posts of an older epoch
+  always_comb begin
+    post = lsq_rs_post_i;
+    post.valid = lsq_rs_post_i.valid && (lsq_rs_post_i.epoch == ctu_all_epoch_i[lsq_rs_post_i.ctx]);
+  end
+
+  // Slice the mask bits for this lane group
+  always_comb begin
+    logic [2*NumLanes-1:0] row32_bits;
+    logic [NumLanes-1:0] row64_bits;
+    logic [GroupHalves-1:0] group32_bits;
+    logic [LanesPerLg-1:0] group64_bits;
+    mask.valid = xlu_all_mask_i.valid;
+    mask.ctx   = xlu_all_mask_i.ctx;
+    mask.rob   = xlu_all_mask_i.rob;
+    for (int r = 0; r < RowsPerReg; r++) begin
+      row32_bits   = xlu_all_mask_i.bits[r*2*NumLanes+:2*NumLanes];
+      row64_bits   = xlu_all_mask_i.bits[r*NumLanes+:NumLanes];
+      group32_bits = row32_bits[lg_id_i*GroupHalves+:GroupHalves];
+      group64_bits = row64_bits[lg_id_i*LanesPerLg+:LanesPerLg];
+      for (int h = 0; h < LgHalves; h++) begin
+        mask.sew32_bits[r][h] = group32_bits[h];
+        mask.sew64_bits[r][h] = group64_bits[h/2];
+      end
+    end
+  end
+
+  // Mark the halves inside the body
+  always_comb begin
+    reg_elem_t element;
+    for (int r = 0; r < RowsPerReg; r++) begin
+      for (int h = 0; h < LgHalves; h++) begin
+        if (issue_all_uop_i.sew64) begin
+          element = reg_elem_t'(r * NumLanes + h / 2)
+              + reg_elem_t'(lg_id_i) * reg_elem_t'(LanesPerLg);
+        end else begin
+          element = reg_elem_t'(r * 2 * NumLanes + h)
+              + reg_elem_t'(lg_id_i) * reg_elem_t'(GroupHalves);
+        end
+        dispatch_body[r][h] = (element >= issue_all_uop_i.body_start)
+            && (element < issue_all_uop_i.body_end);
+      end
+    end
+  end
+
+  // Build the entry of a dispatched micro-op
+  always_comb begin
+    if (issue_all_uop_i.op == OpLoad) begin
+      dispatch_kind = KindLoad;
+    end else if (issue_all_uop_i.op == OpStore) begin
+      dispatch_kind = KindStore;
+    end else begin
+      dispatch_kind = KindArith;
+    end
+
+    dispatch_slot.info.kind = dispatch_kind;
+    dispatch_slot.info.ctx = issue_all_uop_i.ctx;
+    dispatch_slot.info.epoch = issue_all_uop_i.epoch;
+    dispatch_slot.info.rob = issue_all_uop_i.rob;
+    dispatch_slot.info.op = issue_all_uop_i.op;
+    dispatch_slot.info.fu = issue_all_uop_i.fu;
+    dispatch_slot.info.sew64 = issue_all_uop_i.sew64;
+    dispatch_slot.info.frm = issue_all_uop_i.frm;
+    dispatch_slot.info.masked = issue_all_uop_i.masked;
+    dispatch_slot.info.uop_idx = issue_all_uop_i.uop_idx;
+    dispatch_slot.info.vd = issue_all_uop_i.vd;
+    dispatch_slot.info.scalar = issue_all_uop_i.scalar;
+    dispatch_slot.info.src[SrcVs1] = issue_all_uop_i.vs1;
+    dispatch_slot.info.src[SrcVs2] = issue_all_uop_i.vs2;
+    dispatch_slot.info.src[SrcVs3] = issue_all_uop_i.vs3;
+    dispatch_slot.info.src_valid[SrcVs1] = issue_all_uop_i.vs1_valid;
+    dispatch_slot.info.src_valid[SrcVs2] = issue_all_uop_i.vs2_valid;
+    dispatch_slot.info.src_valid[SrcVs3] = issue_all_uop_i.vs3_valid;
+
+    // Loads read only the old destination, stores only the data register
+    if (dispatch_kind == KindLoad) begin
+      dispatch_slot.info.src[SrcVs3] = issue_all_uop_i.old_vd;
+      dispatch_slot.info.src_valid = '0;
+      dispatch_slot.info.src_valid[SrcVs3] = issue_all_uop_i.old_valid;
+    end else if (dispatch_kind == KindStore) begin
+      dispatch_slot.info.src_valid[SrcVs1] = 1'b0;
+      dispatch_slot.info.src_valid[SrcVs2] = 1'b0;
+    end
+
+    // Take the scoreboard and the events of this cycle
+    for (int s = 0; s < NumSrc; s++) begin
+      for (int r = 0; r < RowsPerReg; r++) begin
+        dispatch_slot.src_ready[s][r] = lg_rs_ready_i[dispatch_slot.info.src[s]][r];
+        for (int e = 0; e < 2; e++) begin
+          if (lg_rs_evt_i[e].valid && (lg_rs_evt_i[e].preg == dispatch_slot.info.src[s])
+              && (lg_rs_evt_i[e].row == row_t'(r))) begin
+            dispatch_slot.src_ready[s][r] = 1'b1;
+          end
+        end
+      end
+    end
+
+    // Take a mask or post that arrives with the micro-op
+    dispatch_slot.mask_seen = mask.valid && issue_all_uop_i.masked
+        && (mask.ctx == issue_all_uop_i.ctx) && (mask.rob == issue_all_uop_i.rob);
+    dispatch_slot.post_seen = '0;
+    dispatch_slot.active = dispatch_body;
+    if (dispatch_slot.mask_seen) begin
+      for (int r = 0; r < RowsPerReg; r++) begin
+        dispatch_slot.active[r] = dispatch_body[r]
+            & (issue_all_uop_i.sew64 ? mask.sew64_bits[r] : mask.sew32_bits[r]);
+      end
+    end
+    if (dispatch_kind == KindLoad) begin
+      dispatch_slot.active = '0;
+      if (post.valid && (post.ctx == issue_all_uop_i.ctx)
+          && (post.rob == issue_all_uop_i.rob)) begin
+        dispatch_slot.post_seen[post.row] = 1'b1;
+        dispatch_slot.active[post.row] = post.delivered;
+      end
+    end
+  end
+
+  // Drop a micro-op of a context flushed in the same cycle
+  assign dispatch = issue_rs_valid_i
+      && !(ctu_all_flush_i.valid && (ctu_all_flush_i.ctx == issue_all_uop_i.ctx));
+
+  // Allocate the lowest free entry
+  always_comb begin
+    entry_free  = ~entry_valid;
+    entry_alloc = '0;
+    for (int i = RsEntries - 1; i >= 0; i--) begin
+      if (entry_free[i]) begin
+        entry_alloc = '0;
+        entry_alloc[i] = dispatch;
+      end
+    end
+  end
+
+  // Entry array
+  for (genvar i = 0; i < RsEntries; i++) begin : gen_entry
+    sph_rs_entry u_entry (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .alloc_i      (entry_alloc[i]),
+        .alloc_slot_i (dispatch_slot),
+        .lg_rs_evt_i  (lg_rs_evt_i),
+        .mask_i       (mask),
+        .post_i       (post),
+        .flush_valid_i(ctu_all_flush_i.valid),
+        .flush_ctx_i  (ctu_all_flush_i.ctx),
+        .issue_i      (entry_issue[i]),
+        .valid_o      (entry_valid[i]),
+        .eligible_o   (entry_eligible[i]),
+        .info_o       (entry_info[i]),
+        .row_o        (entry_row[i]),
+        .active_o     (entry_active[i])
+    );
+
+    assign entry_ctx[i] = entry_info[i].ctx;
+    assign path_req[PathOp][i] = entry_eligible[i] && (entry_info[i].kind != KindStore);
+    assign path_req[PathXfer][i] = entry_eligible[i] && (entry_info[i].kind == KindStore);
+    assign entry_issue[i] = (path_pick[PathOp][i] && path_advance[PathOp])
+        || (path_pick[PathXfer][i] && path_advance[PathXfer]);
+  end
+
+  sph_rs_age #(
+      .NumReq(2)
+  ) u_age (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .alloc_i    (entry_alloc),
+      .alloc_ctx_i(issue_all_uop_i.ctx),
+      .valid_i    (entry_valid),
+      .ctx_i      (entry_ctx),
+      .req_i      (path_req),
+      .oldest_o   (path_oldest)
+  );
+
+  // One select per path
+  for (genvar p = 0; p < 2; p++) begin : gen_path
+    sph_rs_select u_select (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .cfg_all_ctx_i(cfg_all_ctx_i),
+        .flush_valid_i(ctu_all_flush_i.valid),
+        .flush_ctx_i  (ctu_all_flush_i.ctx),
+        .oldest_i     (path_oldest[p]),
+        .ctx_i        (entry_ctx),
+        .pick_o       (path_pick[p]),
+        .pick_valid_o (path_pick_valid[p]),
+        .advance_i    (path_advance[p])
+    );
+
+    // Read the picked entry
+    always_comb begin
+      pick_info[p] = '0;
+      pick_row[p]  = '0;
+      for (int i = 0; i < RsEntries; i++) begin
+        if (path_pick[p][i]) begin
+          pick_info[p] = pick_info[p] | entry_info[i];
+          pick_row[p]  = pick_row[p] | entry_row[i];
+        end
+      end
+    end
+
+    assign path_free[p] = path_pick_valid[p] && path_advance[p]
+        && (pick_row[p] == row_t'(RowsPerReg - 1));
+    assign path_free_ctx[p] = pick_info[p].ctx;
+  end
+
+  always_comb begin
+    pick_active = '0;
+    for (int i = 0; i < RsEntries; i++) begin
+      if (path_pick[PathOp][i]) begin
+        pick_active = pick_active | entry_active[i];
+      end
+    end
+  end
+
+  // Entry shares and dispatch readiness
+  sph_rs_quota u_quota (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_all_ctx_i   (cfg_all_ctx_i),
+      .flush_valid_i   (ctu_all_flush_i.valid),
+      .flush_ctx_i     (ctu_all_flush_i.ctx),
+      .alloc_i         (dispatch),
+      .alloc_ctx_i     (issue_all_uop_i.ctx),
+      .free_op_i       (path_free[PathOp]),
+      .free_op_ctx_i   (path_free_ctx[PathOp]),
+      .free_xfer_i     (path_free[PathXfer]),
+      .free_xfer_ctx_i (path_free_ctx[PathXfer]),
+      .rs_issue_ready_o(rs_issue_ready_o)
+  );
+
+  // Form the arithmetic or copy step
+  always_comb begin
+    logic copy;
+    copy = (pick_info[PathOp].kind == KindLoad);
+    op_d.valid = 1'b1;
+    op_d.ctx = pick_info[PathOp].ctx;
+    op_d.epoch = pick_info[PathOp].epoch;
+    op_d.rob = pick_info[PathOp].rob;
+    op_d.op = copy ? OpCopy : pick_info[PathOp].op;
+    op_d.fu = copy ? FuAlu : pick_info[PathOp].fu;
+    op_d.sew64 = pick_info[PathOp].sew64;
+    op_d.frm = pick_info[PathOp].frm;
+    op_d.row = pick_row[PathOp];
+    op_d.last = (pick_row[PathOp] == row_t'(RowsPerReg - 1));
+    op_d.vd = pick_info[PathOp].vd;
+    op_d.rd_vs1 = pick_info[PathOp].src_valid[SrcVs1];
+    op_d.vs1 = pick_info[PathOp].src[SrcVs1];
+    op_d.rd_vs2 = copy || pick_info[PathOp].src_valid[SrcVs2];
+    op_d.vs2 = copy ? pick_info[PathOp].vd : pick_info[PathOp].src[SrcVs2];
+    op_d.rd_vs3 = pick_info[PathOp].src_valid[SrcVs3];
+    op_d.vs3 = pick_info[PathOp].src[SrcVs3];
+    op_d.scalar = pick_info[PathOp].scalar;
+    op_d.uop_idx = pick_info[PathOp].uop_idx;
+    op_d.active = pick_active;
+  end
+
+  // Form the store transfer step
+  always_comb begin
+    xfer_d.valid = 1'b1;
+    xfer_d.ctx   = pick_info[PathXfer].ctx;
+    xfer_d.epoch = pick_info[PathXfer].epoch;
+    xfer_d.rob   = pick_info[PathXfer].rob;
+    xfer_d.kind  = XferStore;
+    xfer_d.src   = pick_info[PathXfer].src[SrcVs3];
+    xfer_d.row   = pick_row[PathXfer];
+    xfer_d.last  = (pick_row[PathXfer] == row_t'(RowsPerReg - 1));
+  end
+
+  // Refill each output register when it empties, is taken or is flushed
+  assign op_flush = op_valid_q && ctu_all_flush_i.valid && (ctu_all_flush_i.ctx == op_q.ctx);
+  assign xfer_flush = xfer_valid_q && ctu_all_flush_i.valid && (ctu_all_flush_i.ctx == xfer_q.ctx);
+  assign path_advance[PathOp] = !op_valid_q || lg_rs_op_ready_i || op_flush;
+  assign path_advance[PathXfer] = !xfer_valid_q || lg_rs_xfer_ready_i || xfer_flush;
+  assign op_valid_d = path_pick_valid[PathOp];
+  assign xfer_valid_d = path_pick_valid[PathXfer];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_valid_q   <= 1'b0;
+      xfer_valid_q <= 1'b0;
+    end else begin
+      if (path_advance[PathOp]) op_valid_q <= op_valid_d;
+      if (path_advance[PathXfer]) xfer_valid_q <= xfer_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (path_advance[PathOp] && path_pick_valid[PathOp]) op_q <= op_d;
+    if (path_advance[PathXfer] && path_pick_valid[PathXfer]) xfer_q <= xfer_d;
+  end
+
+  always_comb begin
+    rs_lg_op_o = op_q;
+    rs_lg_op_o.valid = op_valid_q;
+    rs_lg_xfer_o = xfer_q;
+    rs_lg_xfer_o.valid = xfer_valid_q;
+  end
 
 endmodule

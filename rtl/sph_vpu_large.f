@@ -5,6 +5,11 @@ rtl/sph_issue_decode.sv
 rtl/sph_issue_ctx.sv
 rtl/sph_issue_rename.sv
 rtl/sph_issue.sv
+rtl/sph_rs_pkg.sv
+rtl/sph_rs_entry.sv
+rtl/sph_rs_age.sv
+rtl/sph_rs_select.sv
+rtl/sph_rs_quota.sv
 rtl/sph_rs_bank.sv
 rtl/sph_ram_1r1w.sv
 rtl/sph_lg_fadd.sv
