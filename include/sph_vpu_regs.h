@@ -84,7 +84,7 @@
 #define SPH_VPU_SDB_MIN_MASK               0x0000001Fu
 #define SPH_VPU_SDB_CAP_SHIFT              8u
 #define SPH_VPU_SDB_CAP_MASK               0x00001F00u
-#define SPH_VPU_SDB_LARGE_RESET            0x00000D03u
+#define SPH_VPU_SDB_LARGE_RESET            0x00001D03u
 #define SPH_VPU_SDB_SMALL_RESET            0x00000503u
 
 #define SPH_VPU_ELEMOPS_LO                 0x30u

@@ -68,7 +68,7 @@ module sph_cfg_ctx
       wrtrk_min: 7'd4,
       wrtrk_cap: Small ? 7'd24 : 7'd48,
       sdb_min: 5'd3,
-      sdb_cap: Small ? 5'd5 : 5'd13,
+      sdb_cap: Small ? 5'd5 : 5'd29,
       irq_en: 1'b0
   };
 
