@@ -63,6 +63,7 @@ module sph_ctu_rob
     logic xlu_pending;
     fflags_t fflags;
     logic trap;
+    logic mem_fault;
     cause_t cause;
     elem_t vstart;
     xlen_t scalar;
@@ -95,6 +96,13 @@ module sph_ctu_rob
   logic trap_req;
   logic flush_en;
   logic commit_en;
+  logic fault_commit;
+
+  // Trap held for one cycle after the faulting micro-op commits
+  logic trap_pend_q;
+  logic [CoreTagW-1:0] trap_tag_q;
+  cause_t trap_cause_q;
+  elem_t trap_vstart_q;
 
   // Committed configuration
   vtype_t vtype_q;
@@ -146,6 +154,7 @@ module sph_ctu_rob
         xlu_pending: issue_rob_alloc_i.wait_xlu,
         fflags: '0,
         trap: issue_rob_alloc_i.trap,
+        mem_fault: 1'b0,
         cause: issue_rob_alloc_i.cause,
         vstart: '0,
         scalar: issue_rob_alloc_i.has_scalar ? issue_rob_alloc_i.scalar : '0
@@ -180,8 +189,9 @@ module sph_ctu_rob
       if (lsq_hit) begin
         state_d[e].lsq_pending = 1'b0;
         if (lsq_rob_done_i.fault) begin
-          state_d[e].trap   = 1'b1;
-          state_d[e].cause  = lsq_rob_done_i.cause;
+          state_d[e].trap = 1'b1;
+          state_d[e].mem_fault = 1'b1;
+          state_d[e].cause = lsq_rob_done_i.cause;
           state_d[e].vstart = lsq_rob_done_i.fault_elem;
         end
       end
@@ -218,9 +228,30 @@ module sph_ctu_rob
   assign resp_space = (resp_count_q != 2'(RespSlots));
 
   // Trap or commit the head
-  assign trap_req = head_complete && head_state.trap && resp_space;
+  // A memory fault first commits its micro-op, whose elements below the fault are written and
+  // the rest copied from the old destination, and traps in the next cycle.
+  assign fault_commit = head_complete && head_state.mem_fault && !trap_pend_q && resp_space;
+  assign trap_req = resp_space &&
+      (trap_pend_q || (head_complete && head_state.trap && !head_state.mem_fault));
   assign flush_en = trap_req && ctu_rob_flush_grant_i;
-  assign commit_en = head_complete && !head_state.trap && (!head_info.last || resp_space);
+  assign commit_en = fault_commit ||
+      (head_complete && !head_state.trap && !trap_pend_q && (!head_info.last || resp_space));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trap_pend_q <= 1'b0;
+    end else if (fault_commit || flush_en) begin
+      trap_pend_q <= fault_commit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fault_commit) begin
+      trap_tag_q    <= head_info.tag;
+      trap_cause_q  <= head_state.cause;
+      trap_vstart_q <= head_state.vstart;
+    end
+  end
 
   // Advance pointers
   always_comb begin
@@ -278,7 +309,7 @@ module sph_ctu_rob
   end
 
   // Accrue flags and store errors between responses
-  assign resp_push = (commit_en && head_info.last) || flush_en;
+  assign resp_push = (commit_en && head_info.last && !fault_commit) || flush_en;
   assign store_err_hit = lsq_rob_store_err_i.valid && (lsq_rob_store_err_i.ctx == ctx_i);
   assign fflags_acc_en = resp_push || commit_en;
   assign fflags_acc_d = resp_push ? '0 : (fflags_acc_q | head_state.fflags);
@@ -305,7 +336,13 @@ module sph_ctu_rob
     resp_new = '0;
     resp_new.tag = head_info.tag;
     resp_new.store_err = store_err_q || store_err_hit;
-    if (head_state.trap) begin
+    if (trap_pend_q) begin
+      resp_new.tag    = trap_tag_q;
+      resp_new.trap   = 1'b1;
+      resp_new.cause  = trap_cause_q;
+      resp_new.vstart = vl_t'(trap_vstart_q);
+      resp_new.fflags = fflags_acc_q;
+    end else if (head_state.trap) begin
       resp_new.trap   = 1'b1;
       resp_new.cause  = head_state.cause;
       resp_new.vstart = vl_t'(head_state.vstart);
@@ -367,7 +404,7 @@ module sph_ctu_rob
         vtype: vtype_q,
         vill: vill_q,
         vl: vl_q,
-        vstart: vl_t'(head_state.vstart)
+        vstart: trap_pend_q ? vl_t'(trap_vstart_q) : vl_t'(head_state.vstart)
     };
   end
 

@@ -32,6 +32,9 @@ module sph_ctu_check
   rob_idx_t [NumCtx-1:0] head_q;
   logic [NumCtx-1:0][CountW-1:0] count_q;
   logic [NumCtx-1:0][RobEntries-1:0] trap_q;
+  logic [NumCtx-1:0][RobEntries-1:0] fault_q;
+  logic [NumCtx-1:0] fault_pend_q;
+  logic [NumCtx-1:0] fault_commit;
   logic [NumCtx-1:0][1:0] pending_q;
 
   logic [NumCtx-1:0] alloc_hit;
@@ -47,7 +50,9 @@ module sph_ctu_check
           !flush_hit[c];
       fault_hit[c] = lsq_ctu_done_i.valid && lsq_ctu_done_i.fault &&
           (lsq_ctu_done_i.ctx == ctx_t'(c)) && (lsq_ctu_done_i.epoch == ctu_all_epoch_o[c]);
-      resp_push[c] = (ctu_all_commit_o[c].valid && ctu_all_commit_o[c].last) || flush_hit[c];
+      fault_commit[c] = ctu_all_commit_o[c].valid && fault_q[c][head_q[c]];
+      resp_push[c] = (ctu_all_commit_o[c].valid && ctu_all_commit_o[c].last && !fault_commit[c]) ||
+          flush_hit[c];
       resp_pop[c] = ctu_core_cmpl_valid_o[c] && core_ctu_cmpl_ready_i[c];
     end
   end
@@ -58,6 +63,8 @@ module sph_ctu_check
       head_q    <= '0;
       count_q   <= '0;
       trap_q    <= '0;
+      fault_q   <= '0;
+      fault_pend_q <= '0;
       pending_q <= '0;
     end else begin
       for (int c = 0; c < NumCtx; c++) begin
@@ -69,11 +76,13 @@ module sph_ctu_check
           count_q[c] <= count_q[c] + CountW'(alloc_hit[c]) - CountW'(ctu_all_commit_o[c].valid);
         end
         if (alloc_hit[c]) begin
-          trap_q[c][ctu_issue_rob_tail_o[c]] <= issue_ctu_alloc_i.trap;
+          trap_q[c][ctu_issue_rob_tail_o[c]]  <= issue_ctu_alloc_i.trap;
+          fault_q[c][ctu_issue_rob_tail_o[c]] <= 1'b0;
         end
         if (fault_hit[c]) begin
-          trap_q[c][lsq_ctu_done_i.rob] <= 1'b1;
+          fault_q[c][lsq_ctu_done_i.rob] <= 1'b1;
         end
+        fault_pend_q[c] <= fault_commit[c] || (fault_pend_q[c] && !flush_hit[c]);
         pending_q[c] <= pending_q[c] + 2'(resp_push[c]) - 2'(resp_pop[c]);
       end
     end
@@ -93,7 +102,7 @@ module sph_ctu_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         ctu_issue_rob_tail_o[c] == head_q[c] + rob_idx_t'(count_q[c]));
 
-    // Commits in order, never a trapping entry
+    // Commits in order, never an illegal entry
     a_commit_in_order :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         ctu_all_commit_o[c].valid |-> (ctu_all_commit_o[c].rob == head_q[c]) &&
@@ -105,10 +114,13 @@ module sph_ctu_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !ctu_all_commit_o[c].valid |-> (ctu_cfg_elem_ops_o[c] == '0));
 
-    // Flush only a trapping head
+    // Flush only after a faulting commit or on an illegal head
     a_flush_has_trap :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        flush_hit[c] |-> (count_q[c] != '0) && trap_q[c][head_q[c]]);
+        flush_hit[c] |-> fault_pend_q[c] || ((count_q[c] != '0) && trap_q[c][head_q[c]]));
+    a_fault_commit_traps :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        fault_pend_q[c] |-> !ctu_all_commit_o[c].valid);
     a_flush_no_commit :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         flush_hit[c] |-> !ctu_all_commit_o[c].valid);
