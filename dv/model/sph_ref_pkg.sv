@@ -54,6 +54,8 @@ package sph_ref_pkg;
   localparam bit [5:0] F6Wxunary0 = 6'b010000;
   localparam bit [5:0] F6Mul = 6'b100101;
   localparam bit [5:0] F6Frsub = 6'b100111;
+  localparam bit [5:0] F6Saddu = 6'b100000;
+  localparam bit [5:0] F6Waddu = 6'b110000;
 
   // Vector CSR addresses
   localparam bit [11:0] CsrVstart = 12'h008;
@@ -111,6 +113,9 @@ package sph_ref_pkg;
 
     protected byte unsigned mem_data[longint unsigned];
     protected bit mem_valid[longint unsigned];
+
+    // Lines whose read beats answer SLVERR or DECERR
+    protected bit [1:0] read_error_lines[longint unsigned];
 
     function new();
       num_ctx = NumCtx;
@@ -178,6 +183,27 @@ package sph_ref_pkg;
     function void mem_clear();
       mem_data.delete();
       mem_valid.delete();
+    endfunction
+
+    // Read errors, one 64-byte line each, as the memory model injects them
+    function void add_read_error(longint unsigned lo, longint unsigned hi, bit [1:0] resp);
+      for (longint unsigned line = lo & ~64'(LineBytes - 1); line < hi; line += LineBytes)
+        read_error_lines[line] = resp;
+    endfunction
+
+    function void remove_read_error(longint unsigned lo, longint unsigned hi);
+      for (longint unsigned line = lo & ~64'(LineBytes - 1); line < hi; line += LineBytes)
+        read_error_lines.delete(line);
+    endfunction
+
+    function void clear_read_errors();
+      read_error_lines.delete();
+    endfunction
+
+    function bit read_error(longint unsigned addr, int size);
+      longint unsigned first = addr & ~64'(LineBytes - 1);
+      longint unsigned last = (addr + size - 1) & ~64'(LineBytes - 1);
+      return read_error_lines.exists(first) || read_error_lines.exists(last);
     endfunction
 
     // Architectural state
@@ -648,6 +674,9 @@ package sph_ref_pkg;
         endcase
 
         cause = address_fault(ctx, addr, data_size, store);
+
+        // Take a bus error only where the window and alignment allow the read
+        if (cause == 0 && !store && read_error(addr, data_size)) cause = CauseLoadAccess;
         if (cause != 0) begin
           if (access == AccessFirstFault && i > 0) begin
             ctx_vl[ctx] = i;
@@ -701,10 +730,14 @@ package sph_ref_pkg;
         2: return 3'd1;
         4: return 3'd2;
         8: return 3'd3;
+        -8: return 3'd5;
+        -4: return 3'd6;
+        -2: return 3'd7;
         default: return 3'd4;
       endcase
     endfunction
 
+    // A negative lmul is fractional
     static function bit [10:0] vtype_bits(int sew, int lmul, bit ta = 1'b0, bit ma = 1'b0);
       return {3'b000, ma, ta, vsew_code(sew), vlmul_code(lmul)};
     endfunction
@@ -729,6 +762,10 @@ package sph_ref_pkg;
 
     static function bit [31:0] vsetvl(int rd, int rs1, int rs2);
       return {7'b1000000, 5'(rs2), 5'(rs1), Opcfg, 5'(rd), OpcodeOpV};
+    endfunction
+
+    static function bit is_vset(bit [31:0] insn);
+      return insn[6:0] == OpcodeOpV && insn[14:12] == Opcfg;
     endfunction
 
     // Loads and stores
@@ -815,7 +852,7 @@ package sph_ref_pkg;
 
     // Arithmetic
     static function bit [31:0] opv(bit [5:0] funct6, bit [2:0] funct3, int vd, int vs2, int field1,
-                                   bit vm);
+                                   bit vm = 1'b1);
       return {funct6, vm, 5'(vs2), 5'(field1), funct3, 5'(vd), OpcodeOpV};
     endfunction
 
@@ -912,6 +949,14 @@ package sph_ref_pkg;
       return opv(F6Mul, Opmvv, vd, vs2, vs1, vm);
     endfunction
 
+    static function bit [31:0] vwaddu_vv(int vd, int vs2, int vs1, bit vm = 1'b1);
+      return opv(F6Waddu, Opmvv, vd, vs2, vs1, vm);
+    endfunction
+
+    static function bit [31:0] vsaddu_vv(int vd, int vs2, int vs1, bit vm = 1'b1);
+      return opv(F6Saddu, Opivv, vd, vs2, vs1, vm);
+    endfunction
+
     // CSR accesses
     static function bit [31:0] csr_op(bit [2:0] funct3, int rd, bit [11:0] csr, int rs1);
       return {csr, 5'(rs1), funct3, 5'(rd), OpcodeSystem};
@@ -923,6 +968,10 @@ package sph_ref_pkg;
 
     static function bit [31:0] csrw(bit [11:0] csr, int rs1);
       return csr_op(3'b001, 0, csr, rs1);
+    endfunction
+
+    static function bit [31:0] csrrw(int rd, bit [11:0] csr, int rs1);
+      return csr_op(3'b001, rd, csr, rs1);
     endfunction
 
     static function bit [31:0] csrwi(bit [11:0] csr, int uimm);

@@ -47,151 +47,6 @@ package sph_tb_pkg;
     endfunction
   endclass
 
-  // RVV instruction encoders
-  class sph_tb_rvv;
-    localparam bit [6:0] OpV = 7'b1010111;
-    localparam bit [6:0] OpLoadFp = 7'b0000111;
-    localparam bit [6:0] OpStoreFp = 7'b0100111;
-    localparam bit [6:0] OpSystem = 7'b1110011;
-
-    // funct6 of the integer and FP arithmetic ops
-    localparam bit [5:0] F6Add = 6'b000000;
-    localparam bit [5:0] F6Sub = 6'b000010;
-    localparam bit [5:0] F6Rsub = 6'b000011;
-    localparam bit [5:0] F6And = 6'b001001;
-    localparam bit [5:0] F6Or = 6'b001010;
-    localparam bit [5:0] F6Xor = 6'b001011;
-    localparam bit [5:0] F6Fadd = 6'b000000;
-    localparam bit [5:0] F6Fsub = 6'b000010;
-    localparam bit [5:0] F6Frsub = 6'b100111;
-    localparam bit [5:0] F6Waddu = 6'b110000;
-    localparam bit [5:0] F6Saddu = 6'b100000;
-
-    // Vector CSR numbers
-    localparam bit [11:0] CsrVstart = 12'h008;
-    localparam bit [11:0] CsrVxsat = 12'h009;
-    localparam bit [11:0] CsrVxrm = 12'h00A;
-    localparam bit [11:0] CsrVl = 12'hC20;
-    localparam bit [11:0] CsrVtype = 12'hC21;
-    localparam bit [11:0] CsrVlenb = 12'hC22;
-
-    // Encode vtype; a negative lmul is fractional
-    static function bit [10:0] vtype(int sew, int lmul, bit ta = 0, bit ma = 0);
-      bit [2:0] vsew;
-      bit [2:0] vlmul;
-      case (sew)
-        8: vsew = 3'd0;
-        16: vsew = 3'd1;
-        32: vsew = 3'd2;
-        64: vsew = 3'd3;
-        default: vsew = 3'd7;
-      endcase
-      case (lmul)
-        1: vlmul = 3'd0;
-        2: vlmul = 3'd1;
-        4: vlmul = 3'd2;
-        8: vlmul = 3'd3;
-        -8: vlmul = 3'd5;
-        -4: vlmul = 3'd6;
-        -2: vlmul = 3'd7;
-        default: vlmul = 3'd4;
-      endcase
-      return {3'b000, ma, ta, vsew, vlmul};
-    endfunction
-
-    static function bit [31:0] vsetvli(int rd, int rs1, int sew, int lmul);
-      bit [10:0] zimm = vtype(sew, lmul);
-      return {1'b0, zimm, 5'(rs1), 3'b111, 5'(rd), OpV};
-    endfunction
-
-    static function bit [31:0] vsetivli(int rd, int uimm, int sew, int lmul);
-      bit [10:0] zimm = vtype(sew, lmul);
-      return {2'b11, zimm[9:0], 5'(uimm), 3'b111, 5'(rd), OpV};
-    endfunction
-
-    static function bit [31:0] vsetvl(int rd, int rs1, int rs2);
-      return {1'b1, 6'b000000, 5'(rs2), 5'(rs1), 3'b111, 5'(rd), OpV};
-    endfunction
-
-    static function bit [31:0] opv(bit [5:0] funct6, bit vm, int vs2, int field, bit [2:0] funct3,
-                                   int vd);
-      return {funct6, vm, 5'(vs2), 5'(field), funct3, 5'(vd), OpV};
-    endfunction
-
-    static function bit [31:0] ivv(bit [5:0] funct6, int vd, int vs2, int vs1, bit vm = 1);
-      return opv(funct6, vm, vs2, vs1, 3'b000, vd);
-    endfunction
-
-    static function bit [31:0] ivx(bit [5:0] funct6, int vd, int vs2, int rs1, bit vm = 1);
-      return opv(funct6, vm, vs2, rs1, 3'b100, vd);
-    endfunction
-
-    static function bit [31:0] ivi(bit [5:0] funct6, int vd, int vs2, int simm, bit vm = 1);
-      return opv(funct6, vm, vs2, simm & 31, 3'b011, vd);
-    endfunction
-
-    static function bit [31:0] fvv(bit [5:0] funct6, int vd, int vs2, int vs1, bit vm = 1);
-      return opv(funct6, vm, vs2, vs1, 3'b001, vd);
-    endfunction
-
-    static function bit [31:0] fvf(bit [5:0] funct6, int vd, int vs2, int rs1, bit vm = 1);
-      return opv(funct6, vm, vs2, rs1, 3'b101, vd);
-    endfunction
-
-    static function bit [31:0] mvv(bit [5:0] funct6, int vd, int vs2, int vs1, bit vm = 1);
-      return opv(funct6, vm, vs2, vs1, 3'b010, vd);
-    endfunction
-
-    static function bit [31:0] vmv_x_s(int rd, int vs2);
-      return opv(6'b010000, 1'b1, vs2, 0, 3'b010, rd);
-    endfunction
-
-    static function bit [2:0] width(int eew);
-      case (eew)
-        8: return 3'b000;
-        16: return 3'b101;
-        32: return 3'b110;
-        default: return 3'b111;
-      endcase
-    endfunction
-
-    static function bit [31:0] vle(int eew, int vd, int rs1);
-      return {3'b000, 1'b0, 2'b00, 1'b1, 5'b00000, 5'(rs1), width(eew), 5'(vd), OpLoadFp};
-    endfunction
-
-    static function bit [31:0] vse(int eew, int vs3, int rs1);
-      return {3'b000, 1'b0, 2'b00, 1'b1, 5'b00000, 5'(rs1), width(eew), 5'(vs3), OpStoreFp};
-    endfunction
-
-    static function bit [31:0] vlse(int eew, int vd, int rs1, int rs2);
-      return {3'b000, 1'b0, 2'b10, 1'b1, 5'(rs2), 5'(rs1), width(eew), 5'(vd), OpLoadFp};
-    endfunction
-
-    static function bit [31:0] csr(bit [2:0] funct3, int rd, bit [11:0] number, int rs1);
-      return {number, 5'(rs1), funct3, 5'(rd), OpSystem};
-    endfunction
-
-    static function bit [31:0] csrr(int rd, bit [11:0] number);
-      return csr(3'b010, rd, number, 0);
-    endfunction
-
-    static function bit [31:0] csrw(bit [11:0] number, int rs1);
-      return csr(3'b001, 0, number, rs1);
-    endfunction
-
-    static function bit [31:0] csrrw(int rd, bit [11:0] number, int rs1);
-      return csr(3'b001, rd, number, rs1);
-    endfunction
-
-    static function bit [31:0] csrwi(bit [11:0] number, int uimm);
-      return csr(3'b101, 0, number, uimm);
-    endfunction
-
-    static function bit is_vset(bit [31:0] insn);
-      return insn[6:0] == OpV && insn[14:12] == 3'b111;
-    endfunction
-  endclass
-
   // Sparse byte memory behind every AXI port
   class sph_tb_mem;
     byte unsigned data[longint unsigned];
@@ -228,6 +83,15 @@ package sph_tb_pkg;
           return err_ranges[i].resp;
       end
       return AxiRespOkay;
+    endfunction
+
+    function void remove_error(longint unsigned lo, longint unsigned hi, bit write);
+      foreach (err_ranges[i]) begin
+        if (err_ranges[i].lo == lo && err_ranges[i].hi == hi && err_ranges[i].write == write) begin
+          err_ranges.delete(i);
+          return;
+        end
+      end
     endfunction
 
     function bit in_error_range(longint unsigned addr);
@@ -539,6 +403,48 @@ package sph_tb_pkg;
       vif.mem_vpu_b[port]        = b;
     endfunction
 
+    // Drop every open transaction, as a slave reset together with the block does
+    function void reset();
+      rd_wait.delete();
+      rd_cur = null;
+      rd_busy.delete();
+      aw_q.delete();
+      b_wait.delete();
+      b_cur = null;
+      wr_busy.delete();
+      w_data.delete();
+      w_strb.delete();
+      w_last.delete();
+      ar_ready = 0;
+      aw_ready = 0;
+      w_ready = 0;
+      r_valid = 0;
+      b_valid = 0;
+      r_fire = 0;
+      b_fire = 0;
+      ar_stall = 0;
+      aw_stall = 0;
+      w_stall = 0;
+      dut_busy = 0;
+      vif.mem_vpu_ar_ready[port] = 0;
+      vif.mem_vpu_aw_ready[port] = 0;
+      vif.mem_vpu_w_ready[port] = 0;
+      vif.mem_vpu_r_valid[port] = 0;
+      vif.mem_vpu_r[port] = '0;
+      vif.mem_vpu_b_valid[port] = 0;
+      vif.mem_vpu_b[port] = '0;
+    endfunction
+
+    // Offer every address and data channel in the first cycle after reset
+    function void ready_all();
+      ar_ready = 1;
+      aw_ready = 1;
+      w_ready = 1;
+      vif.mem_vpu_ar_ready[port] = 1;
+      vif.mem_vpu_aw_ready[port] = 1;
+      vif.mem_vpu_w_ready[port] = 1;
+    endfunction
+
     task run();
       forever begin
         @(negedge vif.clk);
@@ -546,7 +452,7 @@ package sph_tb_pkg;
         sample ();
         @(posedge vif.clk);
         #1;
-        drive();
+        if (vif.rst_n === 1'b1) drive();
       end
     endtask
   endclass
@@ -559,11 +465,14 @@ package sph_tb_pkg;
       this.vif = vif;
     endfunction
 
+    // Start the setup phase at once when now is set, else after the next edge
     task access (bit write, bit [11:0] addr, bit [31:0] wdata, bit [3:0] strb,
-                 output bit [31:0] rdata, output bit err);
+                 output bit [31:0] rdata, output bit err, input bit now = 0);
       apb_req_t req;
-      @(posedge vif.clk);
-      #1;
+      if (!now) begin
+        @(posedge vif.clk);
+        #1;
+      end
       req = '0;
       req.psel = 1;
       req.pwrite = write;
@@ -598,9 +507,10 @@ package sph_tb_pkg;
                          "APB: write of 0x%08h to 0x%03h gave pslverr %0b", data, addr, err));
     endtask
 
-    task read(bit [11:0] addr, output bit [31:0] data, input bit expect_err = 0);
+    task read(bit [11:0] addr, output bit [31:0] data, input bit expect_err = 0,
+              input bit now = 0);
       bit err;
-      access (0, addr, 32'h0, 4'h0, data, err);
+      access (0, addr, 32'h0, 4'h0, data, err, now);
       if (err !== expect_err)
         sph_tb_log::fail($sformatf("APB: read of 0x%03h gave pslverr %0b", addr, err));
       if ($isunknown(data)) sph_tb_log::fail($sformatf("APB: read of 0x%03h is unknown", addr));
@@ -692,6 +602,9 @@ package sph_tb_pkg;
     bit hook_busy = 0;
     int trap_index = 0;
     sph_ref_result_t trap_res;
+
+    // Ready must stay low while this is set
+    bit expect_disabled = 0;
 
     // Counters
     int accepted = 0;
@@ -804,6 +717,7 @@ package sph_tb_pkg;
 
       if ($isunknown({ready, vl_valid, cmpl_valid, vif.vpu_core_error[ctx]}))
         fail("ready, valid or error output unknown after reset");
+      if (expect_disabled && ready) fail("issue ready high while the context is disabled");
 
       // vl result in exactly the cycle after a vset
       if (vl_due) begin
@@ -820,7 +734,7 @@ package sph_tb_pkg;
         fail("vl result without a vset accepted in the previous cycle");
       end
       issue_fire = valid && ready;
-      vl_due = issue_fire && sph_tb_rvv::is_vset(offer.insn);
+      vl_due = issue_fire && sph_ref_progs::is_vset(offer.insn);
       vl_check = 0;
 
       // Completion responses in program order
@@ -908,6 +822,45 @@ package sph_tb_pkg;
       vif.core_vpu_cmpl_ready[ctx] = cmpl_ready;
     endtask
 
+    // Forget the program and every pending response, as a core reset with the block does
+    function void reset();
+      prog.delete();
+      prog_store_err.delete();
+      expected.delete();
+      next = 0;
+      go = 0;
+      valid = 0;
+      offer = '0;
+      gap = 0;
+      issue_fire = 0;
+      vl_due = 0;
+      vl_check = 0;
+      cmpl_ready = 0;
+      cmpl_stall = 0;
+      in_trap = 0;
+      shadow_left = 0;
+      trap_taken = 0;
+      accepted = 0;
+      discarded = 0;
+      responses = 0;
+      traps = 0;
+      vif.core_vpu_issue_valid[ctx] = 0;
+      vif.core_vpu_issue[ctx] = '0;
+      vif.core_vpu_cmpl_ready[ctx] = 0;
+      vif.core_vpu_trap_ack[ctx] = 0;
+    endfunction
+
+    // Offer the first instruction and take responses from this cycle on
+    function void offer_now();
+      go = 1;
+      valid = 1;
+      offer = prog[next];
+      cmpl_ready = 1;
+      vif.core_vpu_issue_valid[ctx] = 1;
+      vif.core_vpu_issue[ctx] = offer;
+      vif.core_vpu_cmpl_ready[ctx] = 1;
+    endfunction
+
     task run();
       forever begin
         @(negedge vif.clk);
@@ -915,7 +868,7 @@ package sph_tb_pkg;
         sample ();
         @(posedge vif.clk);
         #1;
-        drive();
+        if (vif.rst_n === 1'b1) drive();
       end
     endtask
   endclass
@@ -1082,9 +1035,9 @@ package sph_tb_pkg;
 
     // Store every vector register, four groups of eight
     function void add_dump(int ctx, longint unsigned addr);
-      add(ctx, sph_tb_rvv::vsetvli(5, 10, 64, 8), vlmax(64, 8));
+      add(ctx, sph_ref_progs::vsetvli(5, 10, 64, 8), vlmax(64, 8));
       for (int group = 0; group < 4; group++)
-      add(ctx, sph_tb_rvv::vse(64, group * 8, 11), addr + group * group_bytes(8));
+      add(ctx, sph_ref_progs::vse(64, group * 8, 11), addr + group * group_bytes(8));
     endfunction
 
     static function longint unsigned dump_bytes();
@@ -1101,13 +1054,13 @@ package sph_tb_pkg;
       longint unsigned d = base + 3 * bytes;
       preload_fp(a, sew, vlmax(sew, lmul));
       preload_fp(b, sew, vlmax(sew, lmul));
-      add(ctx, sph_tb_rvv::vsetvli(5, 10, sew, lmul), avl);
-      add(ctx, sph_tb_rvv::vle(sew, 8, 11), a);
-      add(ctx, sph_tb_rvv::vle(sew, 16, 12), b);
-      add(ctx, sph_tb_rvv::ivv(sph_tb_rvv::F6Add, 24, 8, 16));
-      add(ctx, sph_tb_rvv::fvv(sph_tb_rvv::F6Fadd, 0, 8, 16), 0, 0, 0, $urandom_range(4, 0));
-      add(ctx, sph_tb_rvv::vse(sew, 24, 13), c);
-      add(ctx, sph_tb_rvv::vse(sew, 0, 14), d);
+      add(ctx, sph_ref_progs::vsetvli(5, 10, sew, lmul), avl);
+      add(ctx, sph_ref_progs::vle(sew, 8, 11), a);
+      add(ctx, sph_ref_progs::vle(sew, 16, 12), b);
+      add(ctx, sph_ref_progs::vadd_vv(24, 8, 16));
+      add(ctx, sph_ref_progs::vfadd_vv(0, 8, 16), 0, 0, 0, $urandom_range(4, 0));
+      add(ctx, sph_ref_progs::vse(sew, 24, 13), c);
+      add(ctx, sph_ref_progs::vse(sew, 0, 14), d);
     endfunction
 
     // Running the test
@@ -1144,6 +1097,7 @@ package sph_tb_pkg;
       foreach (ctx_used[c]) begin
         if (!ctx_used[c]) continue;
         set_window(c, win_base[c], win_bound[c]);
+        if (ctx_ctrl[c][0]) cores[c].expect_disabled = 0;
         apb.write(ctx_reg(c, 12'h00), ctx_ctrl[c]);
         apb.check(ctx_reg(c, 12'h00), ctx_ctrl[c], 32'h3);
       end
@@ -1164,6 +1118,64 @@ package sph_tb_pkg;
       apb.write(ctx_reg(ctx, 12'h14), {16'h0, bound[47:32]});
       apb.check(ctx_reg(ctx, 12'h08), base[31:0]);
       apb.check(ctx_reg(ctx, 12'h14), {16'h0, bound[47:32]});
+    endtask
+
+    // Read errors on whole lines, in the memory model and the reference alike
+    function void add_read_error(longint unsigned line, bit [1:0] resp);
+      mem.add_error(line, line + LineBytes, resp, 0);
+      model.add_read_error(line, line + LineBytes, resp);
+    endfunction
+
+    function void remove_read_error(longint unsigned line);
+      mem.remove_error(line, line + LineBytes, 0);
+      model.remove_read_error(line, line + LineBytes);
+    endfunction
+
+    // Start the reference again from reset, keeping only the windows
+    function void fresh_model();
+      model = new();
+      foreach (cores[c]) cores[c].model = model;
+      foreach (ctx_used[c]) if (ctx_used[c]) model.set_window(c, win_base[c], win_bound[c]);
+      mem.written.delete();
+    endfunction
+
+    // Every ready and valid output must be low while rst_ni is low
+    function void check_reset_outputs(string when);
+      string bad = "";
+      if (vif.vpu_core_issue_ready !== '0) bad = {bad, " vpu_core_issue_ready_o"};
+      if (vif.vpu_core_vl_valid !== '0) bad = {bad, " vpu_core_vl_valid_o"};
+      if (vif.vpu_core_cmpl_valid !== '0) bad = {bad, " vpu_core_cmpl_valid_o"};
+      if (vif.vpu_core_error !== '0) bad = {bad, " vpu_core_error_o"};
+      if (vif.vpu_irq !== 1'b0) bad = {bad, " vpu_irq_o"};
+      if (vif.vpu_apb_rsp.pready !== 1'b0) bad = {bad, " pready"};
+      if (vif.vpu_mem_ar_valid !== '0) bad = {bad, " vpu_mem_ar_valid_o"};
+      if (vif.vpu_mem_r_ready !== '0) bad = {bad, " vpu_mem_r_ready_o"};
+      if (vif.vpu_mem_aw_valid !== '0) bad = {bad, " vpu_mem_aw_valid_o"};
+      if (vif.vpu_mem_w_valid !== '0) bad = {bad, " vpu_mem_w_valid_o"};
+      if (vif.vpu_mem_b_ready !== '0) bad = {bad, " vpu_mem_b_ready_o"};
+      if (bad != "") sph_tb_log::fail($sformatf("%s, not low:%s", when, bad));
+    endfunction
+
+    // Reset the block with the cores, memories and APB host, checking the outputs meanwhile
+    task reset_block(int cycles);
+      foreach (ports[p]) ports[p].reset();
+      foreach (cores[c]) cores[c].reset();
+      foreach (tag_next[c]) tag_next[c] = 0;
+      vif.apb_vpu_req = '0;
+      vif.rst_n = 0;
+      sph_tb_log::info($sformatf("reset asserted for %0d cycles", cycles));
+      #1;
+      check_reset_outputs("just after rst_ni fell");
+      repeat (cycles) begin
+        @(negedge vif.clk);
+        check_reset_outputs("in reset");
+        @(posedge vif.clk);
+      end
+
+      // Release just after an edge so that it is synchronous
+      #1;
+      vif.rst_n = 1;
+      sph_tb_log::info("reset released");
     endtask
 
     function void start_cores();

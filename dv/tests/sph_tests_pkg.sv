@@ -5,7 +5,7 @@ package sph_tests_pkg;
   import sph_ref_pkg::*;
   import sph_tb_pkg::*;
 
-  typedef sph_tb_rvv rvv;
+  typedef sph_ref_progs rvv;
 
   // Main path on context 0 at one SEW and LMUL
   class sph_test_main extends sph_tb_test;
@@ -34,12 +34,12 @@ package sph_tests_pkg;
 
     function void add_forms(int sew, int lmul, longint unsigned base);
       bit [5:0] int_ops[6] = '{
-          rvv::F6Add,
-          rvv::F6Sub,
-          rvv::F6Rsub,
-          rvv::F6And,
-          rvv::F6Or,
-          rvv::F6Xor
+          F6Add,
+          F6Sub,
+          F6Rsub,
+          F6And,
+          F6Or,
+          F6Xor
       };
       longint unsigned bytes = group_bytes(lmul);
       longint unsigned out = base + 2 * bytes;
@@ -54,15 +54,15 @@ package sph_tests_pkg;
 
       // Integer ops in every form, results kept in memory
       foreach (int_ops[i]) begin
-        if (int_ops[i] != rvv::F6Rsub) begin
-          add(0, rvv::ivv(int_ops[i], vd, va, vb));
+        if (int_ops[i] != F6Rsub) begin
+          add(0, rvv::opv(int_ops[i], Opivv, vd, va, vb));
           add(0, rvv::vse(sew, vd, 13), out);
           out += bytes;
         end
-        add(0, rvv::ivx(int_ops[i], vd, vb, 14), {$urandom(), $urandom()});
+        add(0, rvv::opv(int_ops[i], Opivx, vd, vb, 14), {$urandom(), $urandom()});
         add(0, rvv::vse(sew, vd, 13), out);
         out += bytes;
-        add(0, rvv::ivi(int_ops[i], vd, va, $urandom_range(31, 0)));
+        add(0, rvv::opv(int_ops[i], Opivi, vd, va, $urandom_range(31, 0)));
         add(0, rvv::vse(sew, vd, 13), out);
         out += bytes;
       end
@@ -72,11 +72,11 @@ package sph_tests_pkg;
         longint unsigned scalar = random_fp(sew);
         if (sew == 32) scalar[63:32] = 32'hFFFF_FFFF;
         case (form)
-          0: add(0, rvv::fvv(rvv::F6Fadd, vd, va, vb), 0, 0, 0, $urandom_range(4, 0));
-          1: add(0, rvv::fvv(rvv::F6Fsub, vd, va, vb), 0, 0, 0, $urandom_range(4, 0));
-          2: add(0, rvv::fvf(rvv::F6Fadd, vd, vb, 15), 0, 0, scalar, $urandom_range(4, 0));
-          3: add(0, rvv::fvf(rvv::F6Fsub, vd, vb, 15), 0, 0, scalar, $urandom_range(4, 0));
-          default: add(0, rvv::fvf(rvv::F6Frsub, vd, va, 15), 0, 0, scalar, $urandom_range(4, 0));
+          0: add(0, rvv::vfadd_vv(vd, va, vb), 0, 0, 0, $urandom_range(4, 0));
+          1: add(0, rvv::vfsub_vv(vd, va, vb), 0, 0, 0, $urandom_range(4, 0));
+          2: add(0, rvv::vfadd_vf(vd, vb, 15), 0, 0, scalar, $urandom_range(4, 0));
+          3: add(0, rvv::vfsub_vf(vd, vb, 15), 0, 0, scalar, $urandom_range(4, 0));
+          default: add(0, rvv::vfrsub_vf(vd, va, 15), 0, 0, scalar, $urandom_range(4, 0));
         endcase
         add(0, rvv::vse(sew, vd, 13), out);
         out += bytes;
@@ -115,10 +115,10 @@ package sph_tests_pkg;
       add(0, rvv::vle(sew, 16, 11), base + bytes);
       add(0, rvv::vle(sew, 24, 11), base + 2 * bytes);
       add(0, rvv::vsetvli(5, 10, sew, lmul), avl);
-      add(0, rvv::ivv(rvv::F6Add, 24, 8, 16));
-      add(0, rvv::fvv(rvv::F6Fadd, 16, 8, 24), 0, 0, 0, $urandom_range(4, 0));
-      add(0, rvv::csrwi(rvv::CsrVstart, $urandom_range(int'(avl) < 31 ? int'(avl) : 31, 1)));
-      add(0, rvv::ivx(rvv::F6Sub, 8, 8, 12), {$urandom(), $urandom()});
+      add(0, rvv::vadd_vv(24, 8, 16));
+      add(0, rvv::vfadd_vv(16, 8, 24), 0, 0, 0, $urandom_range(4, 0));
+      add(0, rvv::csrwi(CsrVstart, $urandom_range(int'(avl) < 31 ? int'(avl) : 31, 1)));
+      add(0, rvv::vsub_vx(8, 8, 12), {$urandom(), $urandom()});
       add(0, rvv::vse(sew, 24, 13), base + 3 * bytes);
       add(0, rvv::vse(sew, 16, 13), base + 4 * bytes);
       add(0, rvv::vse(sew, 8, 13), base + 5 * bytes);
@@ -156,7 +156,7 @@ package sph_tests_pkg;
       add(0, rvv::vse(64, 16, 13), out + bytes);
       add(0, rvv::vlse(64, 24, 11, 12), src + 64'h100, 0);
       add(0, rvv::vse(64, 24, 13), out + 2 * bytes);
-      add(0, rvv::ivv(rvv::F6Xor, 2, 8, 16));
+      add(0, rvv::vxor_vv(2, 8, 16));
       add(0, rvv::vse(64, 2, 13), out + 3 * bytes);
 
       // SEW 32 with a stride that is not a multiple of eight
@@ -187,12 +187,12 @@ package sph_tests_pkg;
       add(0, rvv::vsetvli(5, 10, 64, 1), vlmax(64, 1));
       add(0, rvv::vle(64, 8, 11), base);
       add(0, rvv::vmv_x_s(6, 8));
-      add(0, rvv::ivi(rvv::F6Add, 9, 8, -3));
+      add(0, rvv::vadd_vi(9, 8, -3));
       add(0, rvv::vmv_x_s(6, 9));
       add(0, rvv::vsetvli(5, 10, 32, 2), 17);
       add(0, rvv::vle(32, 2, 11), base + 64'h100);
       add(0, rvv::vmv_x_s(6, 2));
-      add(0, rvv::ivx(rvv::F6Xor, 4, 2, 12), 64'h5555_5555_5555_5555);
+      add(0, rvv::vxor_vx(4, 2, 12), 64'h5555_5555_5555_5555);
       add(0, rvv::vmv_x_s(7, 4));
 
       // vmv.x.s ignores vl, so vl 0 still reads element 0
@@ -222,7 +222,7 @@ package sph_tests_pkg;
       add(0, rvv::vle(64, 8, 11), base + bytes8);
       add(0, rvv::vle(64, 16, 11), base + 2 * bytes8);
       add(0, rvv::vle(64, 24, 11), base + 3 * bytes8);
-      add(0, rvv::ivv(rvv::F6Add, 24, 8, 16, 0));
+      add(0, rvv::vadd_vv(24, 8, 16, 0));
       add(0, rvv::vse(64, 24, 13), base + 4 * bytes8);
 
       // SEW 32, LMUL 4, every masked form
@@ -231,10 +231,10 @@ package sph_tests_pkg;
       add(0, rvv::vle(32, 12, 11), base + 2 * bytes8);
       add(0, rvv::vle(32, 16, 11), base + 3 * bytes8);
       add(0, rvv::vle(32, 20, 11), base + 3 * bytes8);
-      add(0, rvv::ivv(rvv::F6Add, 16, 8, 12, 0));
-      add(0, rvv::ivx(rvv::F6Sub, 20, 12, 14, 0), {$urandom(), $urandom()});
-      add(0, rvv::ivi(rvv::F6Rsub, 8, 8, 7, 0));
-      add(0, rvv::fvv(rvv::F6Fadd, 12, 16, 12, 0), 0, 0, 0, $urandom_range(4, 0));
+      add(0, rvv::vadd_vv(16, 8, 12, 0));
+      add(0, rvv::vsub_vx(20, 12, 14, 0), {$urandom(), $urandom()});
+      add(0, rvv::vrsub_vi(8, 8, 7, 0));
+      add(0, rvv::vfadd_vv(12, 16, 12, 0), 0, 0, 0, $urandom_range(4, 0));
       add(0, rvv::vse(32, 16, 13), base + 5 * bytes8);
       add(0, rvv::vse(32, 20, 13), base + 5 * bytes8 + group_bytes(4));
 
@@ -242,7 +242,7 @@ package sph_tests_pkg;
       add(0, rvv::vsetvli(5, 10, 64, 8), vlmax(64, 8));
       add(0, rvv::vle(64, 8, 11), base + bytes8);
       add(0, rvv::vle(64, 16, 11), base + 2 * bytes8);
-      add(0, rvv::fvv(rvv::F6Fsub, 16, 8, 16, 0), 0, 0, 0, $urandom_range(4, 0));
+      add(0, rvv::vfsub_vv(16, 8, 16, 0), 0, 0, 0, $urandom_range(4, 0));
       add(0, rvv::vse(64, 16, 13), base + 6 * bytes8);
       add_dump(0, base + WinSize - dump_bytes());
     endfunction
@@ -259,37 +259,37 @@ package sph_tests_pkg;
       use_ctx(0, base, base + WinSize);
       preload_bytes(base, group_bytes(2));
 
-      add(0, rvv::csrr(6, rvv::CsrVtype));
-      add(0, rvv::csrr(6, rvv::CsrVl));
+      add(0, rvv::csrr(6, CsrVtype));
+      add(0, rvv::csrr(6, CsrVl));
       add(0, rvv::vsetvli(5, 10, 64, 2), 37);
-      add(0, rvv::csrr(6, rvv::CsrVl));
-      add(0, rvv::csrr(6, rvv::CsrVtype));
-      add(0, rvv::csrr(6, rvv::CsrVlenb));
-      add(0, rvv::csrr(6, rvv::CsrVstart));
+      add(0, rvv::csrr(6, CsrVl));
+      add(0, rvv::csrr(6, CsrVtype));
+      add(0, rvv::csrr(6, CsrVlenb));
+      add(0, rvv::csrr(6, CsrVstart));
 
       // vstart applies to the next vector instruction
       add(0, rvv::vle(64, 8, 11), base);
-      add(0, rvv::csrrw(6, rvv::CsrVstart, 7), 5);
-      add(0, rvv::csrr(6, rvv::CsrVstart));
-      add(0, rvv::ivv(rvv::F6Add, 8, 8, 8));
-      add(0, rvv::csrr(6, rvv::CsrVstart));
+      add(0, rvv::csrrw(6, CsrVstart, 7), 5);
+      add(0, rvv::csrr(6, CsrVstart));
+      add(0, rvv::vadd_vv(8, 8, 8));
+      add(0, rvv::csrr(6, CsrVstart));
       add(0, rvv::vse(64, 8, 13), base + 64'h1_0000);
 
       // The other vset forms and the AVL rules
-      add(0, rvv::vsetvl(5, 10, 11), 1000, rvv::vtype(32, 4));
-      add(0, rvv::csrr(6, rvv::CsrVtype));
+      add(0, rvv::vsetvl(5, 10, 11), 1000, rvv::vtype_bits(32, 4));
+      add(0, rvv::csrr(6, CsrVtype));
       add(0, rvv::vsetivli(5, 13, 64, 1));
-      add(0, rvv::csrr(6, rvv::CsrVl));
+      add(0, rvv::csrr(6, CsrVl));
       add(0, rvv::vsetvli(5, 0, 64, 4));
       add(0, rvv::vsetvli(0, 0, 32, 2));
-      add(0, rvv::csrr(6, rvv::CsrVl));
+      add(0, rvv::csrr(6, CsrVl));
       add(0, rvv::vsetvli(5, 10, 16, 1), 8);
-      add(0, rvv::csrr(6, rvv::CsrVtype));
-      add(0, rvv::csrr(6, rvv::CsrVl));
+      add(0, rvv::csrr(6, CsrVtype));
+      add(0, rvv::csrr(6, CsrVl));
       add(0, rvv::vsetvli(5, 10, 64, -2), 8);
-      add(0, rvv::csrr(6, rvv::CsrVtype));
+      add(0, rvv::csrr(6, CsrVtype));
       add(0, rvv::vsetvli(5, 10, 64, 1), 3);
-      add(0, rvv::csrr(6, rvv::CsrVtype));
+      add(0, rvv::csrr(6, CsrVtype));
       add_dump(0, base + WinSize - dump_bytes());
     endfunction
   endclass
@@ -311,28 +311,28 @@ package sph_tests_pkg;
       add(0, rvv::vle(64, 16, 11), base + group_bytes(1));
 
       // Widening and fixed point are not in the subset
-      add(0, rvv::mvv(rvv::F6Waddu, 24, 8, 16));
-      add(0, rvv::ivv(rvv::F6Add, 24, 8, 16));
-      add(0, rvv::ivv(rvv::F6Saddu, 25, 8, 16));
-      add(0, rvv::csrr(6, rvv::CsrVxrm));
-      add(0, rvv::csrr(6, rvv::CsrVxsat));
+      add(0, rvv::vwaddu_vv(24, 8, 16));
+      add(0, rvv::vadd_vv(24, 8, 16));
+      add(0, rvv::vsaddu_vv(25, 8, 16));
+      add(0, rvv::csrr(6, CsrVxrm));
+      add(0, rvv::csrr(6, CsrVxsat));
 
       // A write to a read-only CSR
-      add(0, rvv::csrrw(6, rvv::CsrVl, 7), 3);
-      add(0, rvv::ivx(rvv::F6Add, 25, 24, 12), 17);
+      add(0, rvv::csrrw(6, CsrVl, 7), 3);
+      add(0, rvv::vadd_vx(25, 24, 12), 17);
 
       // Misaligned group and masked op over v0
       add(0, rvv::vsetvli(5, 10, 64, 2), vlmax(64, 2));
-      add(0, rvv::ivv(rvv::F6Add, 3, 8, 16));
-      add(0, rvv::ivv(rvv::F6Sub, 0, 8, 16, 0));
-      add(0, rvv::ivv(rvv::F6Sub, 26, 8, 16));
+      add(0, rvv::vadd_vv(3, 8, 16));
+      add(0, rvv::vsub_vv(0, 8, 16, 0));
+      add(0, rvv::vsub_vv(26, 8, 16));
 
       // EEW 8 data and an unsupported SEW
       add(0, rvv::vle(8, 4, 11), base);
       add(0, rvv::vsetvli(5, 10, 8, 1), 16);
-      add(0, rvv::ivv(rvv::F6Add, 4, 8, 16));
+      add(0, rvv::vadd_vv(4, 8, 16));
       add(0, rvv::vsetvli(5, 10, 64, 1), vlmax(64, 1));
-      add(0, rvv::ivv(rvv::F6Or, 4, 8, 16));
+      add(0, rvv::vor_vv(4, 8, 16));
 
       add(0, rvv::vse(64, 24, 13), base + 64'h1_0000);
       add(0, rvv::vse(64, 4, 13), base + 64'h1_1000);
@@ -366,7 +366,7 @@ package sph_tests_pkg;
       add(0, rvv::vsetvli(5, 10, 64, 2), elems);
       add(0, rvv::vle(64, 16, 11), base);
       add(0, rvv::vle(64, 8, 11), load_at);
-      add(0, rvv::fvv(rvv::F6Fadd, 24, 8, 16), 0, 0, 0, $urandom_range(4, 0));
+      add(0, rvv::vfadd_vv(24, 8, 16), 0, 0, 0, $urandom_range(4, 0));
       add(0, rvv::vse(64, 24, 11), store_at);
       add(0, rvv::vse(64, 8, 11), second + bytes);
       add_dump(0, base + WinSize - dump_bytes());
@@ -441,7 +441,7 @@ package sph_tests_pkg;
       add(0, rvv::vsetvli(5, 10, 64, 2), vlmax(64, 2));
       add(0, rvv::vle(64, 8, 11), base);
       add(0, rvv::vle(64, 16, 11), base + bytes);
-      add(0, rvv::ivv(rvv::F6Add, 24, 8, 16));
+      add(0, rvv::vadd_vv(24, 8, 16));
       add(0, rvv::vse(64, 24, 13), store_lo, 0, 0, 0, ErrAny);
     endfunction
 
@@ -471,8 +471,8 @@ package sph_tests_pkg;
                          ));
 
       // The next response carries the flag, the one after does not
-      add(0, rvv::csrr(6, rvv::CsrVl), 0, 0, 0, 0, ErrSet);
-      add(0, rvv::csrr(6, rvv::CsrVl), 0, 0, 0, 0, ErrClear);
+      add(0, rvv::csrr(6, CsrVl), 0, 0, 0, 0, ErrSet);
+      add(0, rvv::csrr(6, CsrVl), 0, 0, 0, 0, ErrClear);
       wait_cores();
       if (vif.vpu_core_error[0] !== 1'b1) sph_tb_log::fail("error status cleared by a response");
 
@@ -482,7 +482,7 @@ package sph_tests_pkg;
       if (vif.vpu_core_error[0] !== 1'b0) sph_tb_log::fail("vpu_core_error_o high after clear");
       if (vif.vpu_irq !== 1'b0) sph_tb_log::fail("vpu_irq_o high after clear");
       apb.check(ctx_reg(0, 12'h40), 32'h0, 32'h1);
-      add(0, rvv::csrr(6, rvv::CsrVl), 0, 0, 0, 0, ErrClear);
+      add(0, rvv::csrr(6, CsrVl), 0, 0, 0, 0, ErrClear);
       add_dump(0, ctx_base(0) + WinSize - dump_bytes());
       wait_cores();
     endtask
@@ -518,6 +518,531 @@ package sph_tests_pkg;
     endfunction
   endclass
 
+  // Read bus errors in the middle of a load, resumed from vstart
+  class sph_test_load_bus_error extends sph_tb_test;
+    longint unsigned error_lines[$];
+    bit resume_at_trap[$];
+
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    // Element whose bytes first fall in a line, walking up from element 0
+    static function longint unsigned first_elem_on_line(longint unsigned start, longint signed stride,
+                                                        longint unsigned count,
+                                                        longint unsigned line);
+      for (longint unsigned i = 0; i < count; i++) begin
+        longint unsigned addr = start + i * stride;
+        if (addr >= line && addr < line + LineBytes) return i;
+      end
+      return count;
+    endfunction
+
+    static function longint unsigned line_of(longint unsigned addr);
+      return addr & ~64'(LineBytes - 1);
+    endfunction
+
+    // Trap on SLVERR, store what is left untouched, set vstart and trap again on DECERR
+    function void add_case(int lmul, longint unsigned start, longint signed stride, bit strided,
+                           longint unsigned old, longint unsigned out);
+      longint unsigned count = vlmax(64, lmul);
+      longint unsigned middle = count / 2 - $urandom_range(3, 0);
+      longint unsigned later = middle + count / 4 + $urandom_range(3, 0);
+      longint unsigned slverr_line = line_of(start + middle * stride);
+      longint unsigned decerr_line = line_of(start + later * stride);
+      longint unsigned slverr_elem = first_elem_on_line(start, stride, count, slverr_line);
+      bit [31:0] load = strided ? rvv::vlse(64, 16, 11, 12) : rvv::vle(64, 16, 11);
+
+      sph_tb_log::info($sformatf(
+                       "%s LMUL %0d: SLVERR line 0x%0h (element %0d), DECERR line 0x%0h",
+                       strided ? "vlse64" : "vle64",
+                       lmul,
+                       slverr_line,
+                       slverr_elem,
+                       decerr_line
+                       ));
+      add_read_error(slverr_line, AxiRespSlverr);
+      add_read_error(decerr_line, AxiRespDecerr);
+      error_lines.push_back(slverr_line);
+      resume_at_trap.push_back(0);
+      error_lines.push_back(decerr_line);
+      resume_at_trap.push_back(1);
+
+      // Fill the destination with known old values
+      add(0, rvv::vsetvli(5, 10, 64, lmul), count);
+      add(0, rvv::vle(64, 16, 11), old);
+
+      // Trap on the SLVERR line, then store the untouched part from vstart
+      add(0, load, start, stride);
+      add(0, rvv::vse(64, 16, 13), out);
+      add(0, rvv::vse(64, 16, 13), out + group_bytes(lmul));
+
+      // Resume from the first trap's vstart and trap on the DECERR line
+      add(0, rvv::csrw(CsrVstart, 14), slverr_elem);
+      add(0, load, start, stride);
+      add(0, rvv::vse(64, 16, 13), out + 2 * group_bytes(lmul));
+    endfunction
+
+    virtual function void build();
+      longint unsigned base = ctx_base(0);
+      longint unsigned unit_start = base + 8 * $urandom_range(7, 0);
+      longint unsigned strided_start = base + 64'h1_8000 - 8;
+      use_ctx(0, base, base + WinSize);
+      preload_fp(base, 64, 2 * vlmax(64, 8) + 8);
+      preload_fp(base + 64'h1_0000, 64, 64'h1_0000 / 8);
+
+      add_case(8, unit_start, 8, 0, base + group_bytes(8) + 64'h40, base + 64'h4_0000);
+      add_case(4, strided_start, -64'sd24, 1, base + 64'h1_8000, base + 64'h6_0000);
+      add_dump(0, base + WinSize - dump_bytes());
+    endfunction
+
+    // Remove the error line and resume either here or at the next instruction
+    virtual task on_trap(int ctx, int index, sph_ref_result_t res, inout int resume);
+      longint unsigned line;
+      bit here;
+      if (res.cause != CauseLoadAccess || error_lines.size() == 0)
+        sph_tb_log::fail($sformatf("unexpected trap of #%0d with cause %0d", index, res.cause));
+      line = error_lines.pop_front();
+      here = resume_at_trap.pop_front();
+      sph_tb_log::info($sformatf(
+                       "context %0d: #%0d took a bus error at element %0d, line 0x%0h cleared",
+                       ctx,
+                       index,
+                       res.vstart,
+                       line
+                       ));
+      remove_read_error(line);
+      resume = here ? index : index + 1;
+    endtask
+
+    virtual task final_checks();
+      if (cores[0].traps != 4)
+        sph_tb_log::fail($sformatf("%0d traps seen, expected 4", cores[0].traps));
+    endtask
+  endclass
+
+  // vmv.x.s reads element 0 even with vl 0
+  class sph_test_mv_x_s_vl0 extends sph_tb_test;
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    virtual function void build();
+      longint unsigned base = ctx_base(0);
+      use_ctx(0, base, base + WinSize);
+      preload_bytes(base, 64'h1000);
+      preload_elem(base, 64, 64'h8123_4567_89AB_CDEF);
+      preload_elem(base + 64'h200, 32, 64'h0000_0000_F00D_BEEF);
+
+      // Load at a nonzero vl, then read with vl 0 at SEW 64
+      add(0, rvv::vsetvli(5, 10, 64, 4), 3);
+      add(0, rvv::vle(64, 8, 11), base);
+      add(0, rvv::vsetvli(5, 10, 64, 4), 0);
+      add(0, rvv::csrr(6, CsrVl));
+      add(0, rvv::vmv_x_s(6, 8));
+      add(0, rvv::vadd_vv(8, 8, 8));
+      add(0, rvv::vmv_x_s(6, 8));
+      add(0, rvv::vsetivli(5, 0, 64, 1));
+      add(0, rvv::vmv_x_s(7, 8));
+
+      // The same at SEW 32, sign-extended
+      add(0, rvv::vsetvli(5, 10, 32, 2), 5);
+      add(0, rvv::vle(32, 2, 11), base + 64'h200);
+      add(0, rvv::vsetvli(5, 10, 32, 2), 0);
+      add(0, rvv::vmv_x_s(6, 2));
+      add(0, rvv::vsetvli(5, 10, 32, 1), 0);
+      add(0, rvv::vmv_x_s(6, 8));
+      add_dump(0, base + WinSize - dump_bytes());
+    endfunction
+  endclass
+
+  // Reset with or without traffic, then access every port in the first cycle
+  class sph_test_reset extends sph_tb_test;
+    bit traffic;
+    bit quiet_ports;
+
+    function new(string name, virtual sph_tb_if vif, bit traffic);
+      super.new(name, vif);
+      this.traffic = traffic;
+    endfunction
+
+    virtual function void build();
+      for (int c = 0; c < NumCtx; c++) begin
+        longint unsigned base = ctx_base(c);
+        use_ctx(c, base, base + WinSize);
+        if (traffic) begin
+          for (int pass = 0; pass < 3; pass++)
+          add_main_path(c, 64, 8, vlmax(64, 8), base + pass * 64'h1_0000);
+          add_dump(c, base + WinSize - dump_bytes());
+        end else if (c == 0) begin
+          add_main_path(c, 64, 1, vlmax(64, 1), base);
+        end
+      end
+    endfunction
+
+    function bit reads_open();
+      foreach (ports[p]) if (ports[p].rd_wait.size() > 0 || ports[p].rd_cur != null) return 1;
+      return 0;
+    endfunction
+
+    function bit writes_open();
+      foreach (ports[p])
+      if (ports[p].aw_q.size() > 0 || ports[p].b_wait.size() > 0 || ports[p].b_cur != null)
+        return 1;
+      return 0;
+    endfunction
+
+    // Wait until reads, writes and issue offers are open at once
+    task wait_traffic();
+      int waited = 0;
+      while (!(reads_open() && writes_open() && vif.core_vpu_issue_valid != '0)) begin
+        @(posedge vif.clk);
+        waited++;
+        if (waited > 30000)
+          sph_tb_log::fail($sformatf("reads, writes and offers never open at once: %s",
+                                     outstanding()));
+      end
+      sph_tb_log::info($sformatf("traffic open: %s", outstanding()));
+    endtask
+
+    // Memory and completion channels stay idle while every context is disabled
+    task watch_quiet();
+      while (quiet_ports) begin
+        @(negedge vif.clk);
+        if (!quiet_ports) break;
+        if (vif.vpu_mem_ar_valid !== '0 || vif.vpu_mem_aw_valid !== '0 ||
+            vif.vpu_mem_w_valid !== '0)
+          sph_tb_log::fail("memory request after reset with every context disabled");
+        if (vif.vpu_core_cmpl_valid !== '0 || vif.vpu_core_vl_valid !== '0)
+          sph_tb_log::fail("core response after reset with every context disabled");
+      end
+    endtask
+
+    // Post-reset program, checked against a fresh reference
+    function void build_after_reset();
+      fresh_model();
+      for (int c = 0; c < NumCtx; c++) begin
+        longint unsigned base = ctx_base(c);
+        add(c, rvv::csrr(6, CsrVtype));
+        add(c, rvv::csrr(6, CsrVl));
+        add(c, rvv::csrr(6, CsrVstart));
+        add_main_path(c, c % 2 ? 32 : 64, 2, vlmax(c % 2 ? 32 : 64, 2) - 1, base + 64'h8_0000);
+        add_dump(c, base + WinSize - dump_bytes());
+      end
+    endfunction
+
+    virtual task body();
+      apb_req_t req;
+      bit [31:0] data;
+      bit [31:0] stale_base = 32'h0ABC_0000 | 32'($urandom_range(16'hFFFF, 1)) << 6;
+
+      // Run until busy or until idle
+      start_cores();
+      if (traffic) begin
+        wait_traffic();
+      end else begin
+        wait_cores();
+        wait_quiet();
+      end
+
+      // Start a window write and reset in its access phase
+      @(posedge vif.clk);
+      #1;
+      req = '0;
+      req.psel = 1;
+      req.pwrite = 1;
+      req.paddr = ctx_reg(0, 12'h08);
+      req.pwdata = stale_base;
+      req.pstrb = 4'hF;
+      vif.apb_vpu_req = req;
+      @(posedge vif.clk);
+      #1;
+      req.penable = 1;
+      vif.apb_vpu_req = req;
+      #1;
+      reset_block($urandom_range(12, 3));
+
+      // First cycle: issue offers on disabled contexts, AXI ready, an APB read
+      build_after_reset();
+      foreach (cores[c]) begin
+        cores[c].expect_disabled = 1;
+        cores[c].offer_now();
+      end
+      foreach (ports[p]) ports[p].ready_all();
+      quiet_ports = 1;
+      fork
+        watch_quiet();
+      join_none
+      sph_tb_log::info("first cycle after reset: offers on every context, APB read");
+      apb.read(ctx_reg(0, 12'h08), data, 0, 1);
+      if (data !== 32'h0)
+        sph_tb_log::fail($sformatf("WIN_BASE_LO of context 0 is 0x%08h after reset", data));
+
+      // Reset values that traffic changes
+      apb.check(12'h008, 32'h0);
+      for (int c = 0; c < NumCtx; c++) begin
+        apb.check(ctx_reg(c, 12'h00), 32'h0);
+        apb.check(ctx_reg(c, 12'h30), 32'h0);
+        apb.check(ctx_reg(c, 12'h34), 32'h0);
+        apb.check(ctx_reg(c, 12'h40), 32'h0);
+        apb.check(ctx_reg(c, 12'h44), 32'h0);
+      end
+      if (cores[0].accepted != 0) sph_tb_log::fail("an offer was accepted on a disabled context");
+
+      // Configure again and run to completion
+      quiet_ports = 0;
+      configure_contexts();
+      wait_cores();
+    endtask
+  endclass
+
+  // A disabled context keeps ready low while another one runs
+  class sph_test_disabled_ctx extends sph_tb_test;
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    virtual function void build();
+      longint unsigned base0 = ctx_base(0);
+      longint unsigned base1 = ctx_base(1);
+      use_ctx(0, base0, base0 + WinSize);
+      use_ctx(1, base1, base1 + WinSize);
+      ctx_ctrl[1] = 32'h2;
+      cores[1].expect_disabled = 1;
+      cores[1].gap_pct = 0;
+      add_main_path(0, 64, 8, vlmax(64, 8), base0);
+      add_main_path(0, 32, 4, vlmax(32, 4) - 7, base0 + 64'h4_0000);
+      add_dump(0, base0 + WinSize - dump_bytes());
+      add_main_path(1, 64, 1, vlmax(64, 1), base1);
+      add_dump(1, base1 + WinSize - dump_bytes());
+    endfunction
+
+    virtual task body();
+      start_cores();
+      while (!cores[0].done()) @(posedge vif.clk);
+      sph_tb_log::info("context 0 has completed, context 1 still waits");
+      if (cores[1].accepted != 0)
+        sph_tb_log::fail($sformatf("%0d instructions accepted on disabled context 1",
+                                   cores[1].accepted));
+      apb.check(ctx_reg(1, 12'h30), 32'h0);
+      apb.check(ctx_reg(1, 12'h38), 32'h0);
+
+      // Enable it; the offer held since the start is taken now
+      cores[1].expect_disabled = 0;
+      apb.write(ctx_reg(1, 12'h00), 32'h1);
+      wait_cores();
+    endtask
+  endclass
+
+  // One register of the context block
+  typedef struct {
+    bit [11:0] offset;
+    string name;
+    bit rw;
+    bit [31:0] mask;
+    bit [31:0] reset;
+  } sph_test_reg_t;
+
+  // Register map through APB alone
+  class sph_test_regmap extends sph_tb_test;
+    sph_test_reg_t regs[$];
+
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    function void reg_add(bit [11:0] offset, string name, bit rw, bit [31:0] mask,
+                          bit [31:0] reset);
+      sph_test_reg_t r;
+      r.offset = offset;
+      r.name = name;
+      r.rw = rw;
+      r.mask = mask;
+      r.reset = reset;
+      regs.push_back(r);
+    endfunction
+
+    virtual function void build();
+      reg_add(12'h00, "CTRL", 1, 32'h0000_0003, 32'h0);
+      reg_add(12'h04, "ARB", 1, 32'h0000_FF0F, 32'h0000_2001);
+      reg_add(12'h08, "WIN_BASE_LO", 1, 32'hFFFF_FFFF, 32'h0);
+      reg_add(12'h0C, "WIN_BASE_HI", 1, 32'h0000_FFFF, 32'h0);
+      reg_add(12'h10, "WIN_BOUND_LO", 1, 32'hFFFF_FFFF, 32'h0);
+      reg_add(12'h14, "WIN_BOUND_HI", 1, 32'h0000_FFFF, 32'h0);
+      reg_add(12'h18, "PREG", 1, 32'h0000_003F, Small ? 32'd32 : 32'd16);
+      reg_add(12'h1C, "RS", 1, 32'h0000_1F1F, Small ? 32'h0000_0C02 : 32'h0000_0802);
+      reg_add(12'h20, "RDTRK", 1, 32'h0000_FFFF, Small ? 32'h0000_3008 : 32'h0000_6008);
+      reg_add(12'h24, "WRTRK", 1, 32'h0000_7F7F, Small ? 32'h0000_1804 : 32'h0000_3004);
+      reg_add(12'h28, "SDB", 1, 32'h0000_1F1F, Small ? 32'h0000_0503 : 32'h0000_1D03);
+      reg_add(12'h30, "ELEMOPS_LO", 0, 32'h0, 32'h0);
+      reg_add(12'h34, "ELEMOPS_HI", 0, 32'h0, 32'h0);
+      reg_add(12'h38, "DSTALL", 0, 32'h0, 32'h0);
+      reg_add(12'h3C, "MSTALL", 0, 32'h0, 32'h0);
+      reg_add(12'h40, "ERR_STATUS", 0, 32'h0, 32'h0);
+      reg_add(12'h44, "ERR_ADDR_LO", 0, 32'h0, 32'h0);
+      reg_add(12'h48, "ERR_ADDR_HI", 0, 32'h0, 32'h0);
+    endfunction
+
+    // A weight of 0 reads as 1
+    static function bit [31:0] read_value(sph_test_reg_t r, bit [31:0] stored);
+      bit [31:0] value = stored & r.mask;
+      if (r.name == "ARB" && value[3:0] == 0) value[3:0] = 4'd1;
+      return value;
+    endfunction
+
+    static function bit [31:0] strobe_mask(bit [3:0] strb);
+      return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+    endfunction
+
+    task check_reg(int ctx, sph_test_reg_t r, bit [31:0] expected);
+      bit [31:0] data;
+      apb.read(ctx_reg(ctx, r.offset), data);
+      if (data !== expected)
+        sph_tb_log::fail($sformatf("context %0d %s reads 0x%08h, expected 0x%08h", ctx, r.name,
+                                   data, expected));
+    endtask
+
+    // Reset values of the build in use
+    task check_resets();
+      apb.check(12'h000, 32'h5350_4856);
+      apb.check(12'h004, {16'(Vlen), 4'(NumPorts), 4'(LanesPerLg), 4'(NumLg), 4'(NumCtx)});
+      apb.check(12'h008, 32'h0);
+      for (int c = 0; c < NumCtx; c++) foreach (regs[i]) check_reg(c, regs[i], regs[i].reset);
+      sph_tb_log::info("every reset value matches");
+    endtask
+
+    // Read-only registers ignore writes without an error
+    task check_read_only();
+      bit [11:0] globals[3] = '{12'h000, 12'h004, 12'h008};
+      bit [31:0] previous[3];
+      foreach (globals[i]) apb.read(globals[i], previous[i]);
+      foreach (globals[i]) apb.write(globals[i], $urandom());
+      foreach (globals[i]) apb.check(globals[i], previous[i]);
+      for (int c = 0; c < NumCtx; c++) begin
+        foreach (regs[i]) begin
+          if (regs[i].rw) continue;
+          apb.write(ctx_reg(c, regs[i].offset), 32'hFFFF_FFFF);
+          check_reg(c, regs[i], 32'h0);
+        end
+      end
+      sph_tb_log::info("read-only registers and ERR_STATUS ignore writes");
+    endtask
+
+    // Every RW field, whole words and byte strobes
+    task check_read_write(int ctx, sph_test_reg_t r);
+      bit [31:0] stored = r.reset;
+      bit [11:0] addr = ctx_reg(ctx, r.offset);
+      apb.write(addr, 32'hFFFF_FFFF);
+      stored = 32'hFFFF_FFFF;
+      check_reg(ctx, r, read_value(r, stored));
+      apb.write(addr, 32'h0);
+      stored = 32'h0;
+      check_reg(ctx, r, read_value(r, stored));
+      for (int n = 0; n < 8; n++) begin
+        bit [31:0] data = $urandom();
+        bit [3:0] strb = 4'($urandom_range(15, 1));
+        apb.write(addr, data, 0, strb);
+        stored = (stored & ~strobe_mask(strb)) | (data & strobe_mask(strb));
+        check_reg(ctx, r, read_value(r, stored));
+      end
+
+      // paddr[1:0] are ignored
+      apb.check(addr | 12'h3, read_value(r, stored));
+      apb.write(addr, r.reset);
+      check_reg(ctx, r, read_value(r, r.reset));
+    endtask
+
+    // Unmapped addresses read 0, ignore writes and set pslverr
+    task check_unmapped();
+      bit [11:0] holes[$] = '{12'h00C, 12'h0FC, 12'h100 + 12'h080 * NumCtx, 12'hFFC};
+      bit [31:0] data;
+      for (int c = 0; c < NumCtx; c++) begin
+        holes.push_back(ctx_reg(c, 12'h2C));
+        holes.push_back(ctx_reg(c, 12'h4C));
+        holes.push_back(ctx_reg(c, 12'h7C));
+      end
+      foreach (holes[i]) begin
+        apb.write(holes[i], 32'hFFFF_FFFF, 1);
+        apb.read(holes[i], data, 1);
+        if (data !== 32'h0)
+          sph_tb_log::fail($sformatf("unmapped 0x%03h reads 0x%08h", holes[i], data));
+      end
+      check_resets();
+      sph_tb_log::info($sformatf("%0d unmapped addresses answer pslverr", holes.size()));
+    endtask
+
+    // Refused writes leave the whole register unchanged
+    task write_refused(int ctx, bit [11:0] offset, bit [31:0] data, bit [31:0] keep);
+      apb.write(ctx_reg(ctx, offset), data, 1);
+      apb.check(ctx_reg(ctx, offset), keep);
+    endtask
+
+    task check_minimums();
+      bit [11:0] offsets[4] = '{12'h1C, 12'h20, 12'h24, 12'h28};
+      int totals[4] = '{RsEntries, NumRdTrk, NumWrTrk, NumSdbSlots};
+      bit [31:0] resets[4];
+      foreach (offsets[i]) resets[i] = regs[offsets[i]/4].reset;
+
+      // Floors on an enabled context
+      apb.write(ctx_reg(0, 12'h00), 32'h1);
+      apb.check(ctx_reg(0, 12'h00), 32'h1);
+      write_refused(0, 12'h20, {resets[1][31:8], 8'd7}, resets[1]);
+      write_refused(0, 12'h28, {16'h0, 8'h1F, 8'd2}, resets[3]);
+      sph_tb_log::info("minimums below the floors are refused on an enabled context");
+
+      // Sums of enabled contexts' minimums, one over and exactly full
+      apb.write(ctx_reg(1, 12'h00), 32'h1);
+      foreach (offsets[i]) begin
+        int other = resets[i][7:0];
+        bit [31:0] over = resets[i];
+        bit [31:0] full = resets[i];
+        over[7:0] = 8'(totals[i] - other + 1);
+        over[12:8] = 5'h1;
+        full[7:0] = 8'(totals[i] - other);
+        write_refused(0, offsets[i], over, resets[i]);
+        apb.write(ctx_reg(0, offsets[i]), full);
+        apb.check(ctx_reg(0, offsets[i]), full);
+        apb.write(ctx_reg(0, offsets[i]), resets[i]);
+      end
+      sph_tb_log::info("minimums that overflow a resource are refused");
+
+      // Enables refused by the context's own minimums
+      apb.write(ctx_reg(1, 12'h00), 32'h0);
+      apb.write(ctx_reg(1, 12'h20), {resets[1][31:8], 8'd7});
+      write_refused(1, 12'h00, 32'h1, 32'h0);
+      apb.write(ctx_reg(1, 12'h20), resets[1]);
+      apb.write(ctx_reg(1, 12'h28), {resets[3][31:8], 8'd2});
+      write_refused(1, 12'h00, 32'h3, 32'h0);
+      apb.write(ctx_reg(1, 12'h28), resets[3]);
+
+      // An enable that would overflow the read trackers
+      apb.write(ctx_reg(0, 12'h20), {resets[1][31:8], 8'(NumRdTrk - 8)});
+      apb.write(ctx_reg(1, 12'h20), {resets[1][31:8], 8'd9});
+      write_refused(1, 12'h00, 32'h1, 32'h0);
+      apb.write(ctx_reg(1, 12'h20), resets[1]);
+      apb.write(ctx_reg(1, 12'h00), 32'h1);
+      apb.check(ctx_reg(1, 12'h00), 32'h1);
+      sph_tb_log::info("enables below the floors or past a resource are refused");
+
+      // Restore
+      apb.write(ctx_reg(0, 12'h20), resets[1]);
+      apb.write(ctx_reg(1, 12'h00), 32'h0);
+      apb.write(ctx_reg(0, 12'h00), 32'h0);
+    endtask
+
+    virtual task body();
+      check_resets();
+      check_read_only();
+      for (int c = 0; c < NumCtx; c++) begin
+        foreach (regs[i]) if (regs[i].rw) check_read_write(c, regs[i]);
+        sph_tb_log::info($sformatf("context %0d: every RW field reads back", c));
+      end
+      check_unmapped();
+      check_minimums();
+      check_resets();
+    endtask
+  endclass
+
   // Test names
   function automatic sph_tb_test sph_tests_create(string name, virtual sph_tb_if vif);
     sph_test_main main_test;
@@ -532,6 +1057,11 @@ package sph_tests_pkg;
     sph_test_all_ctx all_ctx;
     sph_test_store_slverr store_slverr;
     sph_test_random_stream random_stream;
+    sph_test_load_bus_error load_bus_error;
+    sph_test_mv_x_s_vl0 mv_x_s_vl0;
+    sph_test_reset reset_test;
+    sph_test_disabled_ctx disabled_ctx;
+    sph_test_regmap regmap;
     case (name)
       "main_e64_m1": begin
         main_test = new(name, vif, 64, 1);
@@ -592,6 +1122,30 @@ package sph_tests_pkg;
       "random_stream": begin
         random_stream = new(name, vif);
         return random_stream;
+      end
+      "load_bus_error": begin
+        load_bus_error = new(name, vif);
+        return load_bus_error;
+      end
+      "mv_x_s_vl0": begin
+        mv_x_s_vl0 = new(name, vif);
+        return mv_x_s_vl0;
+      end
+      "reset_mid_traffic": begin
+        reset_test = new(name, vif, 1);
+        return reset_test;
+      end
+      "reset_idle": begin
+        reset_test = new(name, vif, 0);
+        return reset_test;
+      end
+      "disabled_ctx": begin
+        disabled_ctx = new(name, vif);
+        return disabled_ctx;
+      end
+      "regmap": begin
+        regmap = new(name, vif);
+        return regmap;
       end
       default: return null;
     endcase
