@@ -1,6 +1,8 @@
 # Sphene-VPU build and test
 
 include tools/tools.mk
+include tools/synth.mk
+include syn/asap7.mk
 
 BUILD ?= build
 BUILDS ?= large small
@@ -23,7 +25,7 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall lint/verilator.vlt --top-module
 VERILATOR_TB := $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal \
 	-Wno-lint -Wno-style --top-module sph_tb -CFLAGS -O1 -x-assign unique -x-initial unique
 
-.PHONY: all ci lint test test-verilator test-sim elab clean $(addprefix lint-,$(BUILDS)) \
+.PHONY: all ci lint test test-header test-verilator test-sim elab clean $(addprefix lint-,$(BUILDS)) \
 	$(addprefix elab-,$(BUILDS))
 
 all: ci
@@ -46,7 +48,11 @@ elab-%:
 	$(ELAB_CMD) $(ELAB_MODELS_FLAG) $(shell cat $(MODELS_F)) -f $(RTL_$*)
 
 # Self-checking tests in Verilator and in the simulator, both builds
-test: test-verilator test-sim
+test: test-header test-verilator test-sim
+
+# Register header against the register table
+test-header:
+	$(PYTHON) dv/tests/check_regs_header.py
 
 test-verilator:
 	@set -e; for b in $(BUILDS); do \
@@ -69,3 +75,24 @@ test-sim:
 
 clean:
 	rm -rf $(BUILD)
+
+# Synthesize and time the large build as a whole, outside CI
+SYNTH_UNITS ?= sph_issue sph_rs_bank sph_lane_group sph_xlu sph_isc sph_lsq sph_ctu sph_cfg
+
+.PHONY: synth synth-units
+
+synth:
+	@echo "synth: sph_vpu, large build"
+	@mkdir -p $(BUILD)/syn/sph_vpu
+	@$(call SYNTH_RUN,sph_vpu,$(BUILD)/syn/sph_vpu,$(RTL_large))
+	$(PYTHON) syn/report_slack.py sph_vpu:$(BUILD)/syn/sph_vpu --out $(BUILD)/syn/sph_vpu/slack.txt
+
+# Synthesize and time each unit of the large build alone
+synth-units: $(addprefix synth-unit-,$(SYNTH_UNITS))
+	$(PYTHON) syn/report_slack.py $(foreach unit,$(SYNTH_UNITS),$(unit):$(BUILD)/syn/$(unit)) \
+	  --out $(BUILD)/syn/units_slack.txt
+
+synth-unit-%:
+	@echo "synth: $*, large build"
+	@mkdir -p $(BUILD)/syn/$*
+	@$(call SYNTH_RUN,$*,$(BUILD)/syn/$*,$(RTL_large))
