@@ -1,0 +1,317 @@
+Memory ordering models
+======================
+
+The load-store queue keeps loads and stores of one context in program order
+while AXI returns reads and write responses in any order. Two Murphi models
+check its ordering rules at the smallest size at which requests collide. The
+message model follows the messages of each instruction (AR, R, AW with its W,
+B, commit and flush) and treats any message that the receiving state does
+not expect as an error. The pipeline model steps the queue's tables cycle by
+cycle. Both are in ``dv/murphi/``.
+
+Running the models
+------------------
+
+You need the Debian package ``rumur`` and a C compiler. Run::
+
+   dv/murphi/run.sh
+
+The script generates each checker under ``build/murphi/``, compiles it with
+``-O2 -mcx16``, runs it, and fails if a model reports an error or does not
+finish within ``MODEL_TIMEOUT`` seconds (600 by default). Each checker's
+output, with the trace of any error, is kept in ``build/murphi/<model>.log``.
+``make model`` calls the script. It is not part of CI.
+
+Rules checked
+-------------
+
+The rules below refine Memory ordering in the interface specification.
+
+#. A load (early or dispatched) requests a line only when no older store or
+   fence of its context is unfinished with an overlapping or unknown range.
+   A store is finished when its last B response has returned, and a fence
+   when it has completed.
+#. A store writes memory only after it commits. Committed stores drain in
+   commit order, and the groups of one store drain in element order.
+#. A write burst waits while an earlier write of its context with
+   overlapping bytes has no B response. This includes earlier groups of the
+   same store, so the highest element wins across the whole instruction.
+#. A fence completes only when every older load of its context has its data
+   and every older store its last B response.
+#. A flush clears the flushed context's uncommitted work only. Committed
+   stores keep their order entries and holds and drain to their last B.
+   Reads already on AXI complete and their data is dropped.
+#. A read or write tracker and a store data slot belong to one context. No
+   context holds more than its minimum plus its cap, and no allocation takes
+   a resource that another context's unused minimum depends on.
+#. An early load never takes a read tracker that would leave its context
+   with fewer than the early-load reserve for dispatched requests. Within a
+   context a dispatched request that can issue wins over an early one.
+
+Each model checks these properties in every reachable state:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Message model
+     - Pipeline model
+   * - A load returns the latest older store of its context to its bytes
+     - yes
+     - yes
+   * - After all instructions finish, memory holds the last write of each
+       byte (highest element of the last store)
+     - yes
+     - yes
+   * - No load is on AXI while an older write of its context to the same
+       bytes has no B (computed from the real addresses, not the queue's
+       ranges)
+     - through the data check
+     - yes
+   * - Two writes of a context to the same bytes are never in flight together
+     - through the data check
+     - yes
+   * - A fence completes only after its older loads and stores
+     - yes
+     - not modelled
+   * - A flush leaves the other context's state and trackers unchanged
+     - yes
+     - not modelled
+   * - A write request carries the bytes of one context
+     - yes
+     - not modelled
+   * - A tracker or slot is owned by exactly the request that uses it, and
+       minimums are respected
+     - read IDs only
+     - yes
+   * - Every instruction completes (no deadlock)
+     - yes
+     - yes
+
+A deadlock is a reachable state other than the finished one from which no
+rule makes a change. Every change in either model moves a request forward
+or spends one of a bounded number of flushes and errors, so the state graph
+has no other cycle and this check also covers livelock. It does not cover
+starvation by an unfair arbiter.
+
+Message model
+-------------
+
+Context 0 runs every program of three instructions drawn from the list
+below (343 programs). Context 1 runs a fixed program, a store of two bytes,
+an illegal instruction and an early load. Each context owns two bytes of one
+shared line, so the contexts' requests meet on the same line and the same
+read IDs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - Behaviour
+   * - Early load of byte 0
+     - May send its AR before rename, data waits until dispatch
+   * - Early load of byte 1
+     - Same, with no overlap against a store of byte 0
+   * - Dispatched load of both bytes
+     - Sends its AR after rename
+   * - Store, two groups to byte 0
+     - Element 1 must win, the second burst holds on the first
+   * - Store, one group to bytes 0 and 1
+     - One burst
+   * - Fence
+     - Completes on older data and B responses
+   * - Illegal instruction
+     - Traps at commit and flushes the younger instructions, which are
+       then decoded again
+
+The memory may return any outstanding R or B in any order, and performs a
+read at its R and a write at its B, which covers every order of overlapping
+requests in flight. One R or B in the whole run may carry SLVERR. An R error
+makes the load trap at commit. A B error sets the context's error flag and
+leaves memory unwritten, and the data check then skips the bytes of that
+store. There are three read IDs, shared by both contexts.
+
+Pipeline model
+--------------
+
+Context 0 runs a scatter, a gather and an early unit-stride load of line 0.
+Context 1 runs a unit-stride store to line 1 and an early load of line 1.
+The scatter and the gather have two sorter groups of one element each, and
+every assignment of their elements to two lines is checked (16 start
+states). Each cycle the memory may return one R and one B, and rename may
+take one micro-op of either context or none.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Size in the model
+   * - Read trackers
+     - 3 (minimum 1 a context, cap 1, early-load reserve 1)
+   * - Write trackers
+     - 2 (minimum 1 a context, cap 0)
+   * - Store data slots
+     - 4 (minimum 2 a context, cap 0, a scatter takes 2)
+   * - Sorter
+     - 2 stages, one group a cycle
+   * - Load and store buffers behind the sorter
+     - 1 group each, per context
+   * - Write staging
+     - 2 one-beat buffers
+   * - Memory-order entries
+     - per instruction, with the scatter's range unknown until both its
+       groups are sorted, then its lowest and highest line
+
+A request takes its tracker in the cycle its AR or AW issues. A burst is
+checked against the holds before it takes a write tracker, and takes a
+staging buffer after its AW, so staging holds only bursts that can drain.
+W beats follow AW order. The return crossbar moves one returned line a cycle
+whose micro-op has been dispatched. Every decision in a cycle reads the
+registers as they were at the start of the cycle, so nothing freed in a
+cycle is taken again in the same cycle.
+
+Decisions where the architecture is silent
+------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Question
+     - Rule taken
+   * - How a flush drops reads still on AXI
+     - The tracker stays allocated and is marked dropped. The R frees it
+       and its data is discarded. The epoch is not compared at the R (see
+       `Counterexamples`_).
+   * - What "has its data" means for a fence
+     - The R of every line has returned into its tracker. Delivery to the
+       lane groups is not waited for.
+   * - Drain order
+     - Committed stores drain in commit order, and groups of one store in
+       element order. A group is not sent before the earlier groups of its
+       store have been sent.
+   * - Where sorted groups wait
+     - Each context has a load buffer and a store buffer behind the
+       sorter. A group enters the sorter only when its buffer has room,
+       counting groups already in the sorter, so the sorter never stalls
+       and a scatter's drain passes a gather that waits on that scatter.
+   * - Sorter arbitration
+     - When a drain group and a load group both wait, the sorter takes
+       them in turn.
+   * - Range of a scatter
+     - Unknown until every group of the store has been sorted, then the
+       lowest to the highest address. Loads of the context wait while it is
+       unknown.
+   * - Early-load reserve
+     - An early request is sent only if the context can still obtain the
+       reserve afterwards within its minimum and cap. A dispatched request
+       wins only in a cycle where it can issue.
+   * - A held burst
+     - It waits in its store buffer without a tracker or staging buffer.
+   * - A B error
+     - Memory is treated as unwritten. Loads of those bytes are not
+       checked, because the architecture gives their value no guarantee.
+
+Counterexamples
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Trace
+     - Rule for the design
+   * - Message
+     - Context 0 runs an illegal instruction, a second illegal instruction
+       and an early load. The early load sends its AR. Both illegal
+       instructions commit and flush, and each flush toggles the one-bit
+       epoch back to the value the AR was sent with. The old R then returns
+       with a current epoch while the decoded-again load has sent no AR,
+       and is taken as its data.
+     - A flush marks every read of the context still on AXI as dropped in
+       its tracker, and an R for a dropped tracker frees the tracker and is
+       discarded. Any compare of epochs at the R aliases once a read
+       outlives as many flushes as the epoch has values, because the number
+       of flushes during one read has no bound.
+   * - Pipeline
+     - With the sorter admission check removed, a gather's second group
+       leaves the sorter while its first still waits in the load buffer for
+       the scatter ahead of it.
+     - A group enters the sorter only when its context's buffer for that
+       kind of group has room, counting groups in the sorter. With a sorter
+       output that stalls instead, the scatter's drain could not pass and
+       the context would deadlock.
+
+No other counterexample was found with the rules above.
+
+Tests
+-----
+
+Each counterexample is a case that the testbench must run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stimulus
+     - Expected outcome
+   * - Core 0 issues an illegal instruction followed by ``vle64.v`` of
+       line A, which goes out early. The memory model holds that R. After
+       the trap-acknowledge the core writes a new value to A with
+       ``vse64.v``, issues another illegal instruction, and after the second
+       acknowledge issues ``vle64.v`` of A again. The held R is released
+       after the second flush, before the new R.
+     - The last load returns the stored value. The held R is dropped, its
+       tracker is freed, and every read ID in flight stays unique.
+   * - Core 0 issues ``vsoxei64.v`` with at least two sorter groups and a
+       duplicate index across groups, then ``vluxei64.v`` of the same
+       table, with B responses delayed and returned out of order. Core 1
+       runs strided loads at the same time.
+     - The test finishes under the watchdog. The gather returns the
+       scatter's data with the highest element winning on the duplicate,
+       and core 1's loads are not held by core 0's scatter.
+
+Sizes and run times
+-------------------
+
+Measured with ``dv/murphi/run.sh`` on an 8-thread host. Generating and
+compiling both checkers adds about 25 seconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - States
+     - Rules fired
+     - Time
+   * - Message
+     - 14,129,874
+     - 57,705,893
+     - 76 s
+   * - Pipeline
+     - 463,052
+     - 1,996,629
+     - 44 s
+
+What the models leave out
+-------------------------
+
+The message model leaves out:
+
+* tracker minimums, caps and the early-load reserve (the pipeline model
+  has them)
+* more than one line or port, loads of more than one line, and the W
+  channel
+* stores that fault on the window part way through, fault-only-first loads
+  and masks
+* the sorter, so duplicates inside one group are taken as merged by it
+
+The pipeline model leaves out:
+
+* flushes, traps and R and B errors (the message model has them)
+* fences
+* rename stalls on registers, RS entries and the ROB, so the deadlock that
+  the early-load reserve prevents cannot form, and only the reserve's
+  ownership rules are checked
+* weighted deficit arbitration, replaced by alternating turns
+* sorter traffic of context 1, multi-beat bursts and the W-before-AW
+  allowance of the AXI ports
+* the transfer rows of a store, whose data is taken as copied at rename
