@@ -79,7 +79,7 @@ clean:
 # Synthesize and time the large build as a whole, outside CI
 SYNTH_UNITS ?= sph_issue sph_rs_bank sph_lane_group sph_xlu sph_isc sph_lsq sph_ctu sph_cfg
 
-.PHONY: synth synth-units
+.PHONY: synth synth-units model
 
 synth:
 	@echo "synth: sph_vpu, large build"
@@ -96,3 +96,7 @@ synth-unit-%:
 	@echo "synth: $*, large build"
 	@mkdir -p $(BUILD)/syn/$*
 	@$(call SYNTH_RUN,$*,$(BUILD)/syn/$*,$(RTL_large))
+
+# Model-check the memory ordering rules, outside CI
+model:
+	dv/murphi/run.sh
