@@ -47,6 +47,39 @@ registers, and ``SharedBase`` (``40 x NumCtx``) to ``SharedBase+31`` are
 shared. At reset architectural register ``v`` of context ``c`` maps to
 physical register ``40c+v``.
 
+Instruction subset
+------------------
+
+The subset below runs in this release. Every other instruction traps as an
+illegal instruction at commit, in program order, and so do the cases decode
+rejects: SEW or EEW other than 32 and 64, fractional or reserved LMUL, an
+EMUL (LMUL x EEW / SEW) outside 1 to 8, a register group not aligned to its
+LMUL or EMUL, a masked operation whose vd overlaps v0, an FP operation with
+a reserved rounding mode (5 to 7), and any vector instruction while vill is
+set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Instructions
+   * - Configuration
+     - ``vsetvli``, ``vsetivli``, ``vsetvl``, CSR accesses to ``vstart``,
+       ``vl``, ``vtype``, ``vlenb``
+   * - Memory
+     - ``vle32.v``, ``vle64.v``, ``vse32.v``, ``vse64.v``, ``vlse32.v``,
+       ``vlse64.v``, unmasked
+   * - Integer
+     - ``vadd``, ``vsub``, ``vrsub``, ``vand``, ``vor``, ``vxor`` in their
+       ``.vv``, ``.vx`` and ``.vi`` forms, masked or not
+   * - Floating point
+     - ``vfadd``, ``vfsub`` (``.vv``, ``.vf``), ``vfrsub.vf``, masked or not
+   * - Cross-lane
+     - ``vmv.x.s``
+
+The remaining instructions of the requirements' subset are legal RVV and are
+added by later releases. Until then they trap as illegal instructions.
+
 Register layout
 ---------------
 
@@ -284,6 +317,11 @@ element 0 (sign-extended at SEW 32 for ``vmv.x.s``, NaN-boxed for
 Sorter
 ------
 
+Sorted groups wait behind the sorter in a load buffer and a store buffer per
+context. A group enters the sorter only when its buffer has room, counting
+the groups already in the sorter, so the sorter never stalls, and a store's
+drain can pass a load group of the same context that waits for that store.
+
 The LSQ sends groups of up to 16 element addresses (``isc_in_t``) to the
 sorter, one group per cycle with a valid/ready handshake. The sorter orders
 them by address, ten compare-exchange layers deep, one per stage, and returns
@@ -294,6 +332,34 @@ that line. For a store group, a slot whose address equals a later slot's
 address and whose element number is lower has ``dup_drop`` set and is left
 out of ``line_members``. ``min_addr`` and ``max_addr`` are the lowest and
 highest valid addresses. A group never mixes contexts.
+
+Reads in flight at a flush
+--------------------------
+
+A flush marks every read of the context that is still on AXI as dropped in
+its tracker. The R response of a dropped tracker frees the tracker and its
+data is discarded. No epoch is compared at R, because the number of flushes
+during one read has no bound.
+
+Rules for later releases
+------------------------
+
+These rules hold for parts that are not built yet:
+
+* A reduction or compare captures every source and mask tag of all its
+  micro-ops before its destination is renamed, and frees the old destination
+  when its last micro-op commits. Masked compares and reductions may write
+  v0.
+* A micro-op that returns a scalar is never dropped. ``vmv.x.s`` and
+  ``vfmv.f.s`` ignore vl and vstart, ``vcpop.m`` returns 0 and ``vfirst.m``
+  returns -1 when vl is 0.
+* The cross-lane unit arbitrates between contexts every cycle. An ordered
+  FP sum keeps its row and accumulator per context, so other contexts use the
+  unit while one of its adds is in flight.
+* When a context has free private registers while shared registers hold its
+  architectural state, rename inserts copy micro-ops that move that state
+  into private registers and return the shared ones, also while the context
+  is idle.
 
 Lane group latencies
 --------------------

@@ -149,7 +149,7 @@ module sph_issue_decode
       field_vs2, lmul_log
   ) && (!arith_vv || aligned(
       field_vs1, lmul_log
-  )) && !(!vm && (field_vd == '0));
+  )) && !(!vm && (field_vd == '0)) && !((arith_fu == FuFma) && (issue_i.frm > 3'd4));
 
   // Scalar operand of the .vx, .vi and .vf forms
   logic  fscalar_boxed;
