@@ -69,7 +69,8 @@ An instruction is accepted on a rising edge where valid and ready are both
 high. The payload must be stable while valid is high and ready is low, and
 valid may not be withdrawn before acceptance. The core sends only vector
 instructions (OP-V, the vector loads and stores of LOAD-FP and STORE-FP, and
-CSR instructions naming a vector CSR). Operands are the values the scalar core
+CSR instructions naming a vector CSR) and FENCE (MISC-MEM with funct3 000,
+whatever its predecessor and successor sets). Operands are the values the scalar core
 read when it issued the instruction: ``rs1`` is the base address of a memory
 access, the scalar of a ``.vx`` form or the AVL of ``vsetvli``, ``rs2`` is the
 stride of a strided access or the vtype of ``vsetvl``, and ``fscalar`` is the
@@ -149,7 +150,10 @@ instruction of the context that was already accepted is discarded without a
 response. Elements below ``vstart`` of a trapping load or store have been
 written, later elements are untouched, and the destination registers keep
 their old values there. The context then holds its issue ready low until it
-sees ``core_vpu_trap_ack_i``. The core resumes by reissuing from the trapping
+sees ``core_vpu_trap_ack_i``. Between the trap response and the
+acknowledge, the core may withdraw an offer that was not accepted, and it must
+do so before it raises the acknowledge if it resumes from the trapping
+instruction. The core resumes by reissuing from the trapping
 instruction, with the vector CSRs as the trap left them.
 
 Vector CSRs
@@ -246,7 +250,7 @@ and a store overwrites every older access of its context. Within one store
 instruction the highest-numbered element wins where two elements write the
 same bytes. Stores write memory only after they commit. A fence completes
 when every older load of its context has its data and every older store its
-last B response. Between contexts the order is free: the block adds no
+last B response, whether that response is OKAY or an error. Between contexts the order is free: the block adds no
 ordering between accesses of different contexts, and a request never carries
 bytes of two contexts.
 

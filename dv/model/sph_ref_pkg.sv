@@ -33,6 +33,7 @@ package sph_ref_pkg;
   localparam bit [6:0] OpcodeLoadFp = 7'b0000111;
   localparam bit [6:0] OpcodeStoreFp = 7'b0100111;
   localparam bit [6:0] OpcodeSystem = 7'b1110011;
+  localparam bit [6:0] OpcodeMiscMem = 7'b0001111;
 
   // OP-V funct3
   localparam bit [2:0] Opivv = 3'b000;
@@ -316,6 +317,7 @@ package sph_ref_pkg;
         OpcodeLoadFp: return execute_mem(ctx, req, 1'b0);
         OpcodeStoreFp: return execute_mem(ctx, req, 1'b1);
         OpcodeSystem: return execute_csr(ctx, req);
+        OpcodeMiscMem: return execute_fence(ctx, req);
         default: return result_illegal();
       endcase
     endfunction
@@ -370,6 +372,12 @@ package sph_ref_pkg;
       result.vl_valid = 1'b1;
       result.vl = ctx_vl[ctx];
       return result;
+    endfunction
+
+    // A scalar FENCE orders memory only, so it leaves every vector CSR alone
+    protected function sph_ref_result_t execute_fence(int ctx, core_issue_t req);
+      if (req.insn[14:12] != 3'b000) return result_illegal();
+      return result_none();
     endfunction
 
     // Vector CSR accesses
@@ -976,6 +984,11 @@ package sph_ref_pkg;
 
     static function bit [31:0] csrwi(bit [11:0] csr, int uimm);
       return csr_op(3'b101, 0, csr, uimm);
+    endfunction
+
+    // fence rw, rw
+    static function bit [31:0] fence();
+      return {4'b0000, 4'b0011, 4'b0011, 5'd0, 3'b000, 5'd0, OpcodeMiscMem};
     endfunction
 
     // Issue payload

@@ -109,6 +109,7 @@ package sph_tb_pkg;
     int beats = 0;
     int sent = 0;
     longint unsigned due = 0;
+    bit held = 0;
     logic [AxiDataW-1:0] data[4];
     logic [1:0] resp[4];
   endclass
@@ -120,7 +121,12 @@ package sph_tb_pkg;
     int beats = 0;
     int got = 0;
     longint unsigned due = 0;
+    bit held = 0;
     logic [1:0] resp = AxiRespOkay;
+
+    // Bytes of a held burst, written to memory only with its B
+    longint unsigned late_addr[$];
+    byte unsigned late_data[$];
   endclass
 
   // AXI4 slave of one port
@@ -161,6 +167,13 @@ package sph_tb_pkg;
     longint unsigned reads = 0;
     longint unsigned writes = 0;
 
+    // Lines whose next read or write burst is held until released
+    longint unsigned hold_rd_lines[$];
+    longint unsigned hold_wr_lines[$];
+
+    // Cycle of the last B of each burst start address
+    longint unsigned b_cycle[longint unsigned];
+
     function new(virtual sph_tb_if vif, int port, sph_tb_mem mem);
       this.vif  = vif;
       this.port = port;
@@ -197,6 +210,68 @@ package sph_tb_pkg;
       );
     endfunction
 
+    // Holds set by a test
+    static function bit covers(longint unsigned addr, int beats, longint unsigned line);
+      return line >= addr && line < addr + beats * LineBytes;
+    endfunction
+
+    function void hold_line(longint unsigned line, bit write);
+      if (write) hold_wr_lines.push_back(line);
+      else hold_rd_lines.push_back(line);
+    endfunction
+
+    function void cancel_hold(longint unsigned line, bit write);
+      if (write) begin
+        foreach (hold_wr_lines[i]) if (hold_wr_lines[i] == line) hold_wr_lines.delete(i);
+      end else begin
+        foreach (hold_rd_lines[i]) if (hold_rd_lines[i] == line) hold_rd_lines.delete(i);
+      end
+    endfunction
+
+    static function bit take_hold(ref longint unsigned lines[$], input longint unsigned addr,
+                                  input int beats);
+      foreach (lines[i]) begin
+        if (covers(addr, beats, lines[i])) begin
+          lines.delete(i);
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    function int held_count(longint unsigned line, bit write);
+      int count = 0;
+      if (write) begin
+        foreach (aw_q[i]) if (aw_q[i].held && covers(aw_q[i].addr, aw_q[i].beats, line)) count++;
+        foreach (b_wait[i])
+        if (b_wait[i].held && covers(b_wait[i].addr, b_wait[i].beats, line)) count++;
+      end else begin
+        foreach (rd_wait[i])
+        if (rd_wait[i].held && covers(rd_wait[i].addr, rd_wait[i].beats, line)) count++;
+      end
+      return count;
+    endfunction
+
+    // Let every held burst on the line answer from now on
+    function void release_line(longint unsigned line, bit write);
+      if (write) begin
+        foreach (aw_q[i]) if (covers(aw_q[i].addr, aw_q[i].beats, line)) aw_q[i].held = 0;
+        foreach (b_wait[i]) begin
+          if (b_wait[i].held && covers(b_wait[i].addr, b_wait[i].beats, line)) begin
+            b_wait[i].held = 0;
+            b_wait[i].due  = now();
+          end
+        end
+      end else begin
+        foreach (rd_wait[i]) begin
+          if (rd_wait[i].held && covers(rd_wait[i].addr, rd_wait[i].beats, line)) begin
+            rd_wait[i].held = 0;
+            rd_wait[i].due  = now();
+          end
+        end
+      end
+    endfunction
+
     // Check the address channel rules shared by AR and AW
     function void check_addr(string channel, longint unsigned addr, int len, int size, int burst,
                              int cache, int prot);
@@ -222,6 +297,7 @@ package sph_tb_pkg;
       txn.addr = ar.addr;
       txn.beats = int'(ar.len[1:0]) + 1;
       txn.due = now() + $urandom_range(lat_max, lat_min);
+      txn.held = take_hold(hold_rd_lines, txn.addr, txn.beats);
 
       // Take the data when the request is accepted
       for (int beat = 0; beat < txn.beats; beat++) begin
@@ -242,6 +318,7 @@ package sph_tb_pkg;
       txn.id = aw.id;
       txn.addr = aw.addr;
       txn.beats = int'(aw.len[1:0]) + 1;
+      txn.held = take_hold(hold_wr_lines, txn.addr, txn.beats);
       aw_q.push_back(txn);
       writes++;
     endfunction
@@ -265,8 +342,14 @@ package sph_tb_pkg;
         for (int i = 0; i < AxiStrbW; i++) begin
           if (strb[i] === 1'b1) begin
             bit [1:0] resp = mem.error_resp(line + i, line + i + 1, 1);
-            if (resp != AxiRespOkay) txn.resp = resp;
-            else mem.write(line + i, data[8*i+:8]);
+            if (resp != AxiRespOkay) begin
+              txn.resp = resp;
+            end else if (txn.held) begin
+              txn.late_addr.push_back(line + i);
+              txn.late_data.push_back(data[8*i+:8]);
+            end else begin
+              mem.write(line + i, data[8*i+:8]);
+            end
           end else if (strb[i] !== 1'b0) begin
             fail($sformatf("WSTRB bit %0d unknown at 0x%0h", i, line));
           end
@@ -327,6 +410,8 @@ package sph_tb_pkg;
       end
       b_fire = b_valid && vif.vpu_mem_b_ready[port];
       if (b_fire) begin
+        foreach (b_cur.late_addr[i]) mem.write(b_cur.late_addr[i], b_cur.late_data[i]);
+        b_cycle[b_cur.addr] = now();
         wr_busy.delete(b_cur.id);
         b_cur = null;
       end
@@ -335,14 +420,14 @@ package sph_tb_pkg;
 
     function int pick_due_read();
       int due[$];
-      foreach (rd_wait[i]) if (rd_wait[i].due <= now()) due.push_back(i);
+      foreach (rd_wait[i]) if (!rd_wait[i].held && rd_wait[i].due <= now()) due.push_back(i);
       if (due.size() == 0) return -1;
       return due[$urandom_range(due.size()-1, 0)];
     endfunction
 
     function int pick_due_write();
       int due[$];
-      foreach (b_wait[i]) if (b_wait[i].due <= now()) due.push_back(i);
+      foreach (b_wait[i]) if (!b_wait[i].held && b_wait[i].due <= now()) due.push_back(i);
       if (due.size() == 0) return -1;
       return due[$urandom_range(due.size()-1, 0)];
     endfunction
@@ -408,6 +493,8 @@ package sph_tb_pkg;
       rd_wait.delete();
       rd_cur = null;
       rd_busy.delete();
+      hold_rd_lines.delete();
+      hold_wr_lines.delete();
       aw_q.delete();
       b_wait.delete();
       b_cur = null;
@@ -581,6 +668,7 @@ package sph_tb_pkg;
     int gap_max = 6;
     int cmpl_ready_pct = 70;
     int max_shadow = 0;
+    int min_shadow = 0;
 
     // Channel state
     bit valid = 0;
@@ -611,6 +699,9 @@ package sph_tb_pkg;
     int discarded = 0;
     int responses = 0;
     int traps = 0;
+
+    // Cycle in which the response of each program index was taken
+    longint unsigned resp_cycle[int];
 
     function new(virtual sph_tb_if vif, int ctx, sph_ref_model model, sph_tb_test test);
       this.vif = vif;
@@ -700,6 +791,7 @@ package sph_tb_pkg;
              ));
 
       responses++;
+      resp_cycle[exp.index] = sph_tb_log::cycle;
       if (cmpl.trap) begin
         trap_taken = 1;
         trap_index = exp.index;
@@ -769,7 +861,7 @@ package sph_tb_pkg;
       accepted++;
       if (exp.res.trap) begin
         in_trap = 1;
-        shadow_left = $urandom_range(max_shadow, 0);
+        shadow_left = $urandom_range(max_shadow, min_shadow);
       end
     endfunction
 
@@ -844,6 +936,7 @@ package sph_tb_pkg;
       discarded = 0;
       responses = 0;
       traps = 0;
+      resp_cycle.delete();
       vif.core_vpu_issue_valid[ctx] = 0;
       vif.core_vpu_issue[ctx] = '0;
       vif.core_vpu_cmpl_ready[ctx] = 0;

@@ -1043,6 +1043,338 @@ package sph_tests_pkg;
     endtask
   endclass
 
+  // Memory holds and a lock on the APB host for trap handlers
+  class sph_test_holds extends sph_tb_test;
+    semaphore apb_lock;
+
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+      apb_lock = new(1);
+    endfunction
+
+    static function int port_of(longint unsigned addr);
+      return int'((addr / InterleaveBytes) % NumPorts);
+    endfunction
+
+    function int held(longint unsigned line, bit write);
+      return ports[port_of(line)].held_count(line, write);
+    endfunction
+
+    // Trap handlers of several contexts may move windows at once
+    task move_window(int ctx, longint unsigned base, longint unsigned bound);
+      apb_lock.get(1);
+      set_window(ctx, base, bound);
+      apb_lock.put(1);
+    endtask
+
+    // The shadow instructions must have been taken before the trap for the resume to line up
+    function void check_no_offer(int ctx, int index);
+      if (cores[ctx].valid)
+        sph_tb_log::fail($sformatf(
+                         "context %0d: #%0d still offered when #%0d trapped", ctx, cores[ctx].next,
+                         index));
+    endfunction
+
+    task wait_held(longint unsigned line, bit write, int limit, output bit seen);
+      int waited = 0;
+      while (held(line, write) == 0 && waited < limit) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      seen = held(line, write) > 0;
+    endtask
+  endclass
+
+  // A read dropped by one flush answers only after a second flush
+  class sph_test_stale_read extends sph_test_holds;
+    longint unsigned line_a;
+    longint unsigned line_b;
+    int first_trap = -1;
+    bit early_held = 0;
+
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    virtual function void build();
+      longint unsigned base = ctx_base(0);
+      line_a = base + 64'h1000;
+      line_b = base + 64'h2000;
+      use_ctx(0, base, base + WinSize);
+      cores[0].gap_pct = 0;
+      cores[0].min_shadow = 1;
+      cores[0].max_shadow = 1;
+      preload_fp(line_a, 64, 8);
+      preload_fp(line_b, 64, 8);
+
+      // The held load of B keeps the illegal instruction from committing
+      add(0, rvv::vsetvli(5, 10, 64, 1), 8);
+      add(0, rvv::vle(64, 3, 11), line_b);
+      add(0, rvv::vwaddu_vv(24, 8, 16));
+      add(0, rvv::vle(64, 2, 11), line_a);
+
+      // Write A, flush again, then read A
+      add(0, rvv::vse(64, 3, 12), line_a);
+      add(0, rvv::vwaddu_vv(24, 8, 16));
+      add(0, rvv::vle(64, 4, 11), line_a);
+      add(0, rvv::vse(64, 4, 13), base + 64'h3000);
+      add_dump(0, base + WinSize - dump_bytes());
+    endfunction
+
+    virtual task body();
+      bit seen;
+      ports[port_of(line_b)].hold_line(line_b, 0);
+      ports[port_of(line_a)].hold_line(line_a, 0);
+      start_cores();
+
+      // Release B once the early read of A is held
+      fork
+        begin
+          wait_held(line_a, 0, 3000, seen);
+          if (seen) begin
+            sph_tb_log::info("early read of line A held");
+          end else begin
+            sph_tb_log::info("no early read of line A within 3000 cycles, hold dropped");
+            ports[port_of(line_a)].cancel_hold(line_a, 0);
+          end
+          ports[port_of(line_b)].release_line(line_b, 0);
+          sph_tb_log::info("read of line B released");
+        end
+      join_none
+      wait_cores();
+    endtask
+
+    virtual task on_trap(int ctx, int index, sph_ref_result_t res, inout int resume);
+      if (res.cause != CauseIllegal)
+        sph_tb_log::fail($sformatf("unexpected trap of #%0d with cause %0d", index, res.cause));
+
+      // Skip the flushed load after the first trap, unless it is still offered
+      if (first_trap < 0) begin
+        first_trap = index;
+        early_held = held(line_a, 0) > 0;
+        sph_tb_log::info($sformatf("first flush at #%0d, %0d read of A held", index,
+                                   held(line_a, 0)));
+        resume = cores[ctx].valid ? index + 1 : index + 2;
+        return;
+      end
+
+      sph_tb_log::info($sformatf("second flush at #%0d, held read of A released", index));
+      ports[port_of(line_a)].release_line(line_a, 0);
+      resume = index + 1;
+    endtask
+
+    virtual task final_checks();
+      if (cores[0].traps != 2)
+        sph_tb_log::fail($sformatf("%0d traps seen, expected 2", cores[0].traps));
+      if (!early_held)
+        sph_tb_log::info("line A was not read before the first flush, no dropped read exercised");
+    endtask
+  endclass
+
+  // A committed store still waiting for B survives a flush
+  class sph_test_flush_store extends sph_test_holds;
+    longint unsigned line_a;
+    longint unsigned line_c;
+    longint unsigned line_out;
+    int hold_cycles = 3000;
+    int trap_index = 4;
+    int fence_index = 7;
+    int held_at_flush = 0;
+
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    virtual function void build();
+      longint unsigned base = ctx_base(0);
+      line_a = base + 64'h1000;
+      line_c = base + 64'h4000;
+      line_out = base + 64'h3000;
+      use_ctx(0, base, base + WinSize);
+      cores[0].min_shadow = 1;
+      cores[0].max_shadow = 1;
+      preload_fp(line_a, 64, 8);
+      preload_fp(line_c, 64, 8);
+      preload_fp(base + 64'h2000, 64, 8);
+
+      // The held load of C keeps the illegal instruction from committing until A is on AXI
+      add(0, rvv::vsetvli(5, 10, 64, 1), 8);
+      add(0, rvv::vle(64, 3, 11), base + 64'h2000);
+      add(0, rvv::vse(64, 3, 12), line_a);
+      add(0, rvv::vle(64, 5, 11), line_c);
+      add(0, rvv::vwaddu_vv(24, 8, 16));
+      add(0, rvv::vle(64, 4, 11), line_a);
+      add(0, rvv::vse(64, 4, 13), line_out);
+      add(0, rvv::fence());
+      add_dump(0, base + WinSize - dump_bytes());
+    endfunction
+
+    virtual task body();
+      bit seen;
+      ports[port_of(line_a)].hold_line(line_a, 1);
+      ports[port_of(line_c)].hold_line(line_c, 0);
+      start_cores();
+
+      // Hold B of the store to A for a long time
+      fork
+        begin
+          wait_held(line_a, 1, 20000, seen);
+          if (!seen) sph_tb_log::fail("the store to line A never reached AXI");
+          ports[port_of(line_c)].release_line(line_c, 0);
+          sph_tb_log::info($sformatf("write of line A held for %0d cycles", hold_cycles));
+          wait_cycles(hold_cycles);
+          ports[port_of(line_a)].release_line(line_a, 1);
+          sph_tb_log::info("write of line A released");
+        end
+      join_none
+      wait_cores();
+    endtask
+
+    virtual task on_trap(int ctx, int index, sph_ref_result_t res, inout int resume);
+      if (res.cause != CauseIllegal || index != trap_index)
+        sph_tb_log::fail($sformatf("unexpected trap of #%0d with cause %0d", index, res.cause));
+      held_at_flush = held(line_a, 1);
+      sph_tb_log::info($sformatf("flush at #%0d, %0d write of A waiting for B", index,
+                                 held_at_flush));
+      resume = index + 1;
+    endtask
+
+    virtual task final_checks();
+      sph_tb_axi_port port_a = ports[port_of(line_a)];
+      sph_tb_axi_port port_out = ports[port_of(line_out)];
+      longint unsigned trap_at = cores[0].resp_cycle[trap_index];
+      longint unsigned fence_at = cores[0].resp_cycle[fence_index];
+      if (cores[0].traps != 1)
+        sph_tb_log::fail($sformatf("%0d traps seen, expected 1", cores[0].traps));
+      if (!port_a.b_cycle.exists(line_a) || !port_out.b_cycle.exists(line_out))
+        sph_tb_log::fail("no B response for the store to A or to the output line");
+      sph_tb_log::info($sformatf("trap at %0d, B of A at %0d, B of output at %0d, fence at %0d",
+                                 trap_at, port_a.b_cycle[line_a], port_out.b_cycle[line_out],
+                                 fence_at));
+      if (held_at_flush == 0)
+        sph_tb_log::fail("the store to A was not waiting for B at the flush, case not exercised");
+      if (fence_at <= port_a.b_cycle[line_a] || fence_at <= port_out.b_cycle[line_out])
+        sph_tb_log::fail("FENCE completed before an older store had its B");
+    endtask
+  endclass
+
+  // A load faulting at element 100 with a younger vsetvli already decoded
+  class sph_test_fault_younger_vset extends sph_test_holds;
+    int fault_elem = 100;
+    int trap_index = 5;
+    int resume_index = 8;
+
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    virtual function void build();
+      longint unsigned base = ctx_base(0);
+      longint unsigned load_at = base + 64'h1_0000;
+      longint unsigned out = base + 64'h2_0000;
+      longint unsigned bytes1 = group_bytes(1);
+      use_ctx(0, base, load_at + 8 * fault_elem);
+      cores[0].gap_pct = 0;
+      cores[0].min_shadow = 2;
+      cores[0].max_shadow = 2;
+      preload_fp(base, 32, 2 * vlmax(32, 1));
+      preload_fp(load_at, 64, vlmax(64, 8));
+
+      add(0, rvv::vsetvli(5, 10, 32, 1), vlmax(32, 1));
+      add(0, rvv::vle(32, 2, 11), base);
+      add(0, rvv::vle(32, 3, 11), base + bytes1);
+      add(0, rvv::vadd_vv(1, 2, 3));
+      add(0, rvv::vsetvli(5, 10, 64, 8), 512);
+      add(0, rvv::vle(64, 8, 11), load_at);
+      add(0, rvv::vsetvli(5, 10, 32, 1), vlmax(32, 1));
+      add(0, rvv::vadd_vv(1, 2, 3));
+
+      // Reached only through the trap handler
+      add(0, rvv::csrr(6, CsrVstart));
+      add(0, rvv::csrr(6, CsrVtype));
+      add(0, rvv::csrr(6, CsrVl));
+      add(0, rvv::vle(64, 8, 11), load_at);
+      add(0, rvv::vsetvli(5, 10, 32, 1), vlmax(32, 1));
+      add(0, rvv::vadd_vv(1, 2, 3));
+      add(0, rvv::vse(32, 1, 12), out);
+      add(0, rvv::vsetvli(5, 10, 64, 8), 512);
+      add(0, rvv::vse(64, 8, 12), out + bytes1);
+      add_dump(0, base + WinSize - dump_bytes());
+    endfunction
+
+    virtual task on_trap(int ctx, int index, sph_ref_result_t res, inout int resume);
+      if (res.cause != CauseLoadAccess || index != trap_index)
+        sph_tb_log::fail($sformatf("unexpected trap of #%0d with cause %0d", index, res.cause));
+      check_no_offer(ctx, index);
+      sph_tb_log::info($sformatf("context %0d: #%0d faulted at element %0d, window widened", ctx,
+                                 index, res.vstart));
+      move_window(ctx, win_base[ctx], ctx_base(ctx) + WinSize);
+      resume = resume_index;
+    endtask
+
+    virtual task final_checks();
+      if (cores[0].traps != 1)
+        sph_tb_log::fail($sformatf("%0d traps seen, expected 1", cores[0].traps));
+      if (cores[0].discarded != 2)
+        sph_tb_log::fail($sformatf("%0d instructions discarded, expected 2", cores[0].discarded));
+    endtask
+  endclass
+
+  // Every context faults on its window at its own element while the others run
+  class sph_test_multi_ctx_faults extends sph_test_holds;
+    int fault_elem[NumCtx];
+
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    virtual function void build();
+      for (int c = 0; c < NumCtx; c++) begin
+        longint unsigned base = ctx_base(c);
+        longint unsigned bound = base + 64'h2_0000;
+        longint unsigned load_at;
+        fault_elem[c] = 5 + 23 * c;
+        load_at = bound - 8 * fault_elem[c];
+        use_ctx(c, base, bound);
+        cores[c].min_shadow = 1;
+        cores[c].max_shadow = 1;
+
+        // Stagger the faults behind a different amount of work
+        for (int pass = 0; pass < c; pass++)
+        add_main_path(c, 64, 1, vlmax(64, 1), base + pass * 64'h4000);
+
+        preload_fp(base + 64'h1_0000, 64, vlmax(64, 2));
+        preload_fp(load_at, 64, vlmax(64, 2));
+        add(c, rvv::vsetvli(5, 10, 64, 2), vlmax(64, 2));
+        add(c, rvv::vle(64, 16, 11), base + 64'h1_0000);
+        add(c, rvv::vle(64, 8, 11), load_at);
+        add(c, rvv::vfadd_vv(24, 8, 16), 0, 0, 0, $urandom_range(4, 0));
+        add(c, rvv::vse(64, 24, 12), base + 64'h1_8000);
+        add_main_path(c, 32, 2, vlmax(32, 2) - 3, base + 64'h3_0000);
+        add_dump(c, base + WinSize - dump_bytes());
+        sph_tb_log::info($sformatf("context %0d faults at element %0d after %0d passes", c,
+                                   fault_elem[c], c));
+      end
+    endfunction
+
+    virtual task on_trap(int ctx, int index, sph_ref_result_t res, inout int resume);
+      if (res.cause != CauseLoadAccess || res.vstart != fault_elem[ctx])
+        sph_tb_log::fail($sformatf("context %0d: unexpected trap of #%0d, cause %0d vstart %0d",
+                                   ctx, index, res.cause, res.vstart));
+      check_no_offer(ctx, index);
+      sph_tb_log::info($sformatf("context %0d: #%0d faulted at element %0d, window widened", ctx,
+                                 index, res.vstart));
+      move_window(ctx, win_base[ctx], ctx_base(ctx) + WinSize);
+      resume = index;
+    endtask
+
+    virtual task final_checks();
+      for (int c = 0; c < NumCtx; c++)
+      if (cores[c].traps != 1)
+        sph_tb_log::fail($sformatf("context %0d: %0d traps seen, expected 1", c, cores[c].traps));
+    endtask
+  endclass
+
   // Test names
   function automatic sph_tb_test sph_tests_create(string name, virtual sph_tb_if vif);
     sph_test_main main_test;
@@ -1062,6 +1394,10 @@ package sph_tests_pkg;
     sph_test_reset reset_test;
     sph_test_disabled_ctx disabled_ctx;
     sph_test_regmap regmap;
+    sph_test_stale_read stale_read;
+    sph_test_flush_store flush_store;
+    sph_test_fault_younger_vset fault_younger_vset;
+    sph_test_multi_ctx_faults multi_ctx_faults;
     case (name)
       "main_e64_m1": begin
         main_test = new(name, vif, 64, 1);
@@ -1146,6 +1482,22 @@ package sph_tests_pkg;
       "regmap": begin
         regmap = new(name, vif);
         return regmap;
+      end
+      "stale_read_two_flushes": begin
+        stale_read = new(name, vif);
+        return stale_read;
+      end
+      "flush_keeps_committed_store": begin
+        flush_store = new(name, vif);
+        return flush_store;
+      end
+      "fault_with_younger_vset": begin
+        fault_younger_vset = new(name, vif);
+        return fault_younger_vset;
+      end
+      "multi_ctx_window_faults": begin
+        multi_ctx_faults = new(name, vif);
+        return multi_ctx_faults;
       end
       default: return null;
     endcase
