@@ -253,6 +253,7 @@ Each counterexample is a case that the testbench must run.
 
    * - Stimulus
      - Expected outcome
+     - Test
    * - Core 0 issues an illegal instruction followed by ``vle64.v`` of
        line A, which goes out early. The memory model holds that R. After
        the trap-acknowledge the core writes a new value to A with
@@ -261,6 +262,7 @@ Each counterexample is a case that the testbench must run.
        after the second flush, before the new R.
      - The last load returns the stored value. The held R is dropped, its
        tracker is freed, and every read ID in flight stays unique.
+     - ``stale_read_two_flushes``
    * - Core 0 issues ``vsoxei64.v`` with at least two sorter groups and a
        duplicate index across groups, then ``vluxei64.v`` of the same
        table, with B responses delayed and returned out of order. Core 1
@@ -268,6 +270,7 @@ Each counterexample is a case that the testbench must run.
      - The test finishes under the watchdog. The gather returns the
        scatter's data with the highest element winning on the duplicate,
        and core 1's loads are not held by core 0's scatter.
+     - Not run yet, because indexed accesses are not built.
 
 Sizes and run times
 -------------------
