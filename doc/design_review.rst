@@ -37,8 +37,9 @@ First review
      - vsetvl forms take ROB entries and update a committed vtype, vl and
        vill, which a flush copies back to decode. Decode clears vstart once
        the instruction that used it is cracked.
-     - Not covered yet (the younger-vsetvl variant with a unit-stride fault
-       is in the test plan).
+     - ``fault_with_younger_vset`` covers the same sequence with a
+       unit-stride load faulting on its window. The gather form is not
+       covered yet (gathers are not built).
    * - 3
      - A committed ``vse64`` waits for B, an illegal instruction traps, and
        a ``vle64`` of the same address follows the trap-acknowledge. The
@@ -47,7 +48,8 @@ First review
      - Serious, ordering
      - A flush clears only uncommitted order entries. Committed stores keep
        their entries and byte holds until the last B response.
-     - Not covered yet.
+     - ``flush_keeps_committed_store``. The Murphi message model
+       (``make model``) checks the same rule.
    * - 4
      - ``vsoxei64`` with index 3 equal to index 20, or all 64 indices equal.
        The groups' writes left on different IDs with no hold.
@@ -147,7 +149,9 @@ Second review
      - Sorted groups wait in per-context load and store buffers behind the
        sorter. A group enters the sorter only when its buffer has room, and
        store drains pass blocked loads.
-     - Not covered yet (indexed accesses are not built).
+     - The Murphi pipeline model (``make model``) finds the deadlock when
+       the admission rule is removed and none with it. No simulation test
+       yet (indexed accesses are not built).
    * - 15
      - ``vredsum.vs v10, v8, v1`` at LMUL 4 reads v8 to v11, but micro-op 0
        renames v10 before micro-op 2 reads it. Masked compares and
@@ -165,7 +169,8 @@ Second review
      - A micro-op that returns a scalar is never dropped. ``vmv.x.s`` and
        ``vfmv.f.s`` ignore vl and vstart, ``vcpop.m`` returns 0 and
        ``vfirst.m`` returns -1 at vl = 0.
-     - Not covered yet.
+     - ``mv_x_s_vl0`` for ``vmv.x.s``. ``vfmv.f.s``, ``vcpop.m`` and
+       ``vfirst.m`` are not built yet.
    * - 17
      - One context's FP32 ``vfredosum`` holds the cross-lane unit for about
        192 cycles a step, so another context's masked LMUL 8 ``vadd.vv``
