@@ -61,4 +61,370 @@ module sph_lsq
     output logic [NumCtx-1:0] lsq_cfg_mem_stall_o
 );
 
+  import sph_lsq_pkg::*;
+
+  localparam int CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
+
+  // Per-context queues
+  logic [NumCtx-1:0] ctx_flush;
+  logic [NumCtx-1:0] ctx_disp;
+  moq_ptr_t [NumCtx-1:0] moq_head;
+  moq_ptr_t [NumCtx-1:0] moq_tail;
+  moq_ptr_t [NumCtx-1:0] moq_commit;
+  moq_ptr_t [NumCtx-1:0] moq_flush_tail;
+  mem_desc_t [NumCtx-1:0][MoqEntries-1:0] moq_desc;
+  logic [NumCtx-1:0][MoqEntries-1:0] moq_ready;
+  logic [NumCtx-1:0][MoqEntries-1:0] moq_blocked;
+  logic [NumCtx-1:0][MoqEntries-1:0][UopsPerInsn-1:0] moq_disp;
+  vl_t [NumCtx-1:0][MoqEntries-1:0] moq_wf;
+  moq_ptr_t [NumCtx-1:0] ag_ptr;
+  logic [NumCtx-1:0] ag_busy;
+  uop_idx_t [NumCtx-1:0] ag_uop;
+  logic [NumCtx-1:0] ag_fault;
+  vl_t [NumCtx-1:0] ag_fault_elem;
+  logic [NumCtx-1:0] ag_fault_mis;
+  logic [NumCtx-1:0] ag_cnt_valid;
+  uop_idx_t [NumCtx-1:0] ag_cnt_uop;
+  logic [NumCtx-1:0][2:0] ag_cnt_beats;
+  logic [NumCtx-1:0][NumPorts-1:0] req_valid;
+  rd_req_t [NumCtx-1:0] req;
+  logic [NumCtx-1:0][NumPorts-1:0] req_ready;
+
+  // Read ports
+  logic [NumPorts-1:0][NumCtx-1:0] port_req_valid;
+  rd_req_t [NumPorts-1:0][NumCtx-1:0] port_req;
+  logic [NumPorts-1:0][NumCtx-1:0] port_req_ready;
+  logic [NumPorts-1:0][NumCtx-1:0] port_stall;
+  moq_idx_t [NumPorts-1:0][NumCtx-1:0] port_look_moq;
+  uop_idx_t [NumPorts-1:0][NumCtx-1:0] port_look_uop;
+  rd_info_t [NumPorts-1:0][NumCtx-1:0] port_look_info;
+  rd_line_done_t [NumPorts-1:0][NumCtx-1:0] port_line_done;
+  vrf_wr_t [NumPorts-1:0][NumLg-1:0] port_wr;
+  logic [NumPorts-1:0][NumLg-1:0] port_wr_ready;
+  moq_idx_t [NumCtx-1:0][NumPorts-1:0] ctx_look_moq;
+  uop_idx_t [NumCtx-1:0][NumPorts-1:0] ctx_look_uop;
+  rd_info_t [NumCtx-1:0][NumPorts-1:0] ctx_look_info;
+  rd_line_done_t [NumCtx-1:0][NumPorts-1:0] ctx_line_done;
+
+  // Store side
+  moq_idx_t [NumCtx-1:0] sdb_look_moq;
+  uop_idx_t [NumCtx-1:0] sdb_look_uop;
+  logic [NumCtx-1:0] sdb_look_ready;
+  st_info_t [NumCtx-1:0] drain_info;
+  logic drain_valid;
+  sdb_idx_t drain_slot;
+  ctx_t drain_ctx;
+  moq_idx_t drain_moq;
+  uop_idx_t drain_uop;
+  logic drain_take;
+  logic drain_free;
+  sdb_idx_t drain_free_slot;
+  logic [NumLg-1:0] sdb_rd_en;
+  sdb_idx_t sdb_rd_slot;
+  row_t [NumLg-1:0] sdb_rd_row;
+  lg_row_data_t [NumLg-1:0] sdb_rd_data;
+  logic drain_uop_done;
+  ctx_t drain_uop_ctx;
+  moq_idx_t drain_uop_moq;
+  logic [NumPorts-1:0] open_valid;
+  wr_burst_t open_burst;
+  logic [NumPorts-1:0] open_ready;
+  logic [NumPorts-1:0] line_valid;
+  wr_line_t line;
+  wr_done_t [NumPorts-1:0] wr_done;
+  store_err_t [NumPorts-1:0] wr_err;
+
+  // Reports
+  logic [NumCtx-1:0] rpt_valid;
+  logic [NumCtx-1:0] rpt_post;
+  logic [NumCtx-1:0] rpt_done;
+  lsq_done_t [NumCtx-1:0] rpt_done_data;
+  row_post_t [NumCtx-1:0][NumLg-1:0] rpt_post_data;
+  logic [NumCtx-1:0] rpt_grant;
+  logic [CtxIdxW-1:0] rpt_last_q;
+  lsq_done_t done_q;
+  row_post_t [NumLg-1:0] post_q;
+  store_err_t store_err_q;
+
+  logic [NumCtx-1:0][NumPorts-1:0] burst_dec;
+  moq_idx_t [NumPorts-1:0] burst_dec_moq;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : gen_ctx
+    assign ctx_flush[c] = ctu_all_flush_i.valid && (ctu_all_flush_i.ctx == ctx_t'(c));
+    assign ctx_disp[c] = issue_lsq_valid_i && (issue_all_uop_i.ctx == ctx_t'(c));
+
+    sph_lsq_moq u_moq (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .cfg_i           (cfg_all_ctx_i[c]),
+        .flush_i         (ctx_flush[c]),
+        .commit_i        (ctu_all_commit_i[c]),
+        .desc_valid_i    (issue_lsq_desc_valid_i[c]),
+        .desc_i          (issue_lsq_desc_i[c]),
+        .desc_ready_o    (lsq_issue_desc_ready_o[c]),
+        .moq_tail_o      (lsq_issue_moq_tail_o[c]),
+        .disp_valid_i    (ctx_disp[c]),
+        .disp_uop_i      (issue_all_uop_i),
+        .head_o          (moq_head[c]),
+        .tail_o          (moq_tail[c]),
+        .commit_o        (moq_commit[c]),
+        .flush_tail_o    (moq_flush_tail[c]),
+        .ent_wf_o        (moq_wf[c]),
+        .ent_desc_o      (moq_desc[c]),
+        .ent_ready_o     (moq_ready[c]),
+        .ent_blocked_o   (moq_blocked[c]),
+        .ent_disp_o      (moq_disp[c]),
+        .ag_ptr_i        (ag_ptr[c]),
+        .ag_busy_i       (ag_busy[c]),
+        .ag_uop_i        (ag_uop[c]),
+        .ag_fault_i      (ag_fault[c]),
+        .ag_fault_elem_i (ag_fault_elem[c]),
+        .ag_fault_mis_i  (ag_fault_mis[c]),
+        .ag_cnt_valid_i  (ag_cnt_valid[c]),
+        .ag_cnt_uop_i    (ag_cnt_uop[c]),
+        .ag_cnt_beats_i  (ag_cnt_beats[c]),
+        .look_moq_i      (ctx_look_moq[c]),
+        .look_uop_i      (ctx_look_uop[c]),
+        .look_info_o     (ctx_look_info[c]),
+        .line_done_i     (ctx_line_done[c]),
+        .sdb_look_moq_o  (sdb_look_moq[c]),
+        .sdb_look_uop_o  (sdb_look_uop[c]),
+        .sdb_look_ready_i(sdb_look_ready[c]),
+        .drain_look_moq_i(drain_moq),
+        .drain_info_o    (drain_info[c]),
+        .drain_uop_done_i(drain_uop_done && (drain_uop_ctx == ctx_t'(c))),
+        .drain_uop_moq_i (drain_uop_moq),
+        .burst_inc_i     ((|(open_valid & open_ready)) && (open_burst.ctx == ctx_t'(c))),
+        .burst_inc_moq_i (open_burst.moq),
+        .burst_dec_i     (burst_dec[c]),
+        .burst_dec_moq_i (burst_dec_moq),
+        .rpt_valid_o     (rpt_valid[c]),
+        .rpt_post_o      (rpt_post[c]),
+        .rpt_done_o      (rpt_done[c]),
+        .rpt_done_data_o (rpt_done_data[c]),
+        .rpt_post_data_o (rpt_post_data[c]),
+        .rpt_grant_i     (rpt_grant[c])
+    );
+
+    sph_lsq_agen u_agen (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .cfg_i          (cfg_all_ctx_i[c]),
+        .flush_i        (ctx_flush[c]),
+        .head_i         (moq_head[c]),
+        .tail_i         (moq_tail[c]),
+        .commit_i       (moq_commit[c]),
+        .flush_tail_i   (moq_flush_tail[c]),
+        .ent_desc_i     (moq_desc[c]),
+        .ent_ready_i    (moq_ready[c]),
+        .ent_blocked_i  (moq_blocked[c]),
+        .ent_disp_i     (moq_disp[c]),
+        .ent_wf_i       (moq_wf[c]),
+        .ag_ptr_o       (ag_ptr[c]),
+        .ag_busy_o      (ag_busy[c]),
+        .ag_uop_o       (ag_uop[c]),
+        .ag_fault_o     (ag_fault[c]),
+        .ag_fault_elem_o(ag_fault_elem[c]),
+        .ag_fault_mis_o (ag_fault_mis[c]),
+        .ag_cnt_valid_o (ag_cnt_valid[c]),
+        .ag_cnt_uop_o   (ag_cnt_uop[c]),
+        .ag_cnt_beats_o (ag_cnt_beats[c]),
+        .req_valid_o    (req_valid[c]),
+        .req_o          (req[c]),
+        .req_ready_i    (req_ready[c])
+    );
+
+    for (genvar p = 0; p < NumPorts; p++) begin : gen_link
+      assign port_req_valid[p][c] = req_valid[c][p];
+      assign port_req[p][c] = req[c];
+      assign req_ready[c][p] = port_req_ready[p][c];
+      assign ctx_look_moq[c][p] = port_look_moq[p][c];
+      assign ctx_look_uop[c][p] = port_look_uop[p][c];
+      assign port_look_info[p][c] = ctx_look_info[c][p];
+      assign ctx_line_done[c][p] = port_line_done[p][c];
+    end
+  end
+
+  // Write responses per context
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      burst_dec_moq[p] = wr_done[p].moq;
+      for (int c = 0; c < NumCtx; c++) begin
+        burst_dec[c][p] = wr_done[p].valid && (wr_done[p].ctx == ctx_t'(c));
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_port
+    sph_lsq_rdport u_rdport (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .cfg_i      (cfg_all_ctx_i),
+        .epoch_i    (ctu_all_epoch_i),
+        .req_valid_i(port_req_valid[p]),
+        .req_i      (port_req[p]),
+        .req_ready_o(port_req_ready[p]),
+        .stall_o    (port_stall[p]),
+        .ar_valid_o (lsq_mem_ar_valid_o[p]),
+        .ar_o       (lsq_mem_ar_o[p]),
+        .ar_ready_i (mem_lsq_ar_ready_i[p]),
+        .r_valid_i  (mem_lsq_r_valid_i[p]),
+        .r_i        (mem_lsq_r_i[p]),
+        .r_ready_o  (lsq_mem_r_ready_o[p]),
+        .look_moq_o (port_look_moq[p]),
+        .look_uop_o (port_look_uop[p]),
+        .look_info_i(port_look_info[p]),
+        .line_done_o(port_line_done[p]),
+        .wr_o       (port_wr[p]),
+        .wr_ready_i (port_wr_ready[p])
+    );
+
+    sph_lsq_wrport u_wrport (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .cfg_i       (cfg_all_ctx_i),
+        .open_valid_i(open_valid[p]),
+        .open_i      (open_burst),
+        .open_ready_o(open_ready[p]),
+        .line_valid_i(line_valid[p]),
+        .line_i      (line),
+        .aw_valid_o  (lsq_mem_aw_valid_o[p]),
+        .aw_o        (lsq_mem_aw_o[p]),
+        .aw_ready_i  (mem_lsq_aw_ready_i[p]),
+        .w_valid_o   (lsq_mem_w_valid_o[p]),
+        .w_o         (lsq_mem_w_o[p]),
+        .w_ready_i   (mem_lsq_w_ready_i[p]),
+        .b_valid_i   (mem_lsq_b_valid_i[p]),
+        .b_i         (mem_lsq_b_i[p]),
+        .b_ready_o   (lsq_mem_b_ready_o[p]),
+        .done_o      (wr_done[p]),
+        .err_o       (wr_err[p])
+    );
+  end
+
+  sph_lsq_xbar u_xbar (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .port_wr_i   (port_wr),
+      .port_ready_o(port_wr_ready),
+      .lg_wr_o     (lsq_lg_wr_o),
+      .lg_ready_i  (lg_lsq_wr_ready_i)
+  );
+
+  sph_lsq_sdb u_sdb (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cfg_i            (cfg_all_ctx_i),
+      .flush_i          (ctu_all_flush_i),
+      .epoch_i          (ctu_all_epoch_i),
+      .commit_i         (ctu_all_commit_i),
+      .disp_valid_i     (issue_lsq_valid_i),
+      .disp_uop_i       (issue_all_uop_i),
+      .credit_o         (lsq_issue_sdb_credit_o),
+      .xfer_i           (lg_lsq_xfer_i),
+      .look_moq_i       (sdb_look_moq),
+      .look_uop_i       (sdb_look_uop),
+      .look_ready_o     (sdb_look_ready),
+      .drain_valid_o    (drain_valid),
+      .drain_slot_o     (drain_slot),
+      .drain_ctx_o      (drain_ctx),
+      .drain_moq_o      (drain_moq),
+      .drain_uop_o      (drain_uop),
+      .drain_take_i     (drain_take),
+      .drain_free_i     (drain_free),
+      .drain_free_slot_i(drain_free_slot),
+      .rd_en_i          (sdb_rd_en),
+      .rd_slot_i        (sdb_rd_slot),
+      .rd_row_i         (sdb_rd_row),
+      .rd_data_o        (sdb_rd_data)
+  );
+
+  sph_lsq_drain u_drain (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .slot_valid_i   (drain_valid),
+      .slot_i         (drain_slot),
+      .slot_ctx_i     (drain_ctx),
+      .slot_moq_i     (drain_moq),
+      .slot_uop_i     (drain_uop),
+      .slot_take_o    (drain_take),
+      .info_i         (drain_info[drain_ctx]),
+      .rd_en_o        (sdb_rd_en),
+      .rd_slot_o      (sdb_rd_slot),
+      .rd_row_o       (sdb_rd_row),
+      .rd_data_i      (sdb_rd_data),
+      .slot_free_o    (drain_free),
+      .slot_free_idx_o(drain_free_slot),
+      .uop_done_o     (drain_uop_done),
+      .uop_done_ctx_o (drain_uop_ctx),
+      .uop_done_moq_o (drain_uop_moq),
+      .open_valid_o   (open_valid),
+      .open_o         (open_burst),
+      .open_ready_i   (open_ready),
+      .line_valid_o   (line_valid),
+      .line_o         (line)
+  );
+
+  // Grant one context report per cycle, round robin
+  always_comb begin
+    logic found;
+    rpt_grant = '0;
+    found = 1'b0;
+    for (int k = 1; k <= NumCtx; k++) begin
+      int c;
+      c = (int'(rpt_last_q) + k) % NumCtx;
+      if (!found && rpt_valid[c]) begin
+        rpt_grant[c] = 1'b1;
+        found = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rpt_last_q <= CtxIdxW'(NumCtx - 1);
+      done_q <= '0;
+      post_q <= '0;
+      store_err_q <= '0;
+    end else begin
+      done_q <= '0;
+      post_q <= '0;
+      for (int c = 0; c < NumCtx; c++) begin
+        if (rpt_grant[c]) begin
+          rpt_last_q <= CtxIdxW'(c);
+          if (rpt_done[c]) begin
+            done_q <= rpt_done_data[c];
+            done_q.ctx <= ctx_t'(c);
+          end
+          if (rpt_post[c]) begin
+            for (int g = 0; g < NumLg; g++) begin
+              post_q[g] <= rpt_post_data[c][g];
+              post_q[g].ctx <= ctx_t'(c);
+            end
+          end
+        end
+      end
+      store_err_q <= '0;
+      for (int p = NumPorts - 1; p >= 0; p--) begin
+        if (wr_err[p].valid) store_err_q <= wr_err[p];
+      end
+    end
+  end
+
+  assign lsq_ctu_done_o = done_q;
+  assign lsq_rs_post_o = post_q;
+  assign lsq_all_store_err_o = store_err_q;
+
+  // Memory stall per context
+  always_comb begin
+    lsq_cfg_mem_stall_o = '0;
+    for (int p = 0; p < NumPorts; p++) lsq_cfg_mem_stall_o |= port_stall[p];
+  end
+
+  // Fault-only-first loads and the sorter are not used yet
+  assign lsq_issue_fof_o = '0;
+  assign lsq_isc_valid_o = 1'b0;
+  assign lsq_isc_o = '0;
+  assign lsq_isc_ready_o = 1'b1;
+
 endmodule

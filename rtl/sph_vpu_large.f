@@ -21,6 +21,15 @@ rtl/sph_lane_group.sv
 rtl/sph_xlu.sv
 rtl/sph_isc_layer.sv
 rtl/sph_isc.sv
+rtl/sph_lsq_pkg.sv
+rtl/sph_lsq_ram.sv
+rtl/sph_lsq_moq.sv
+rtl/sph_lsq_agen.sv
+rtl/sph_lsq_rdport.sv
+rtl/sph_lsq_xbar.sv
+rtl/sph_lsq_sdb.sv
+rtl/sph_lsq_drain.sv
+rtl/sph_lsq_wrport.sv
 rtl/sph_lsq.sv
 rtl/sph_ctu_rob.sv
 rtl/sph_ctu.sv

@@ -1,0 +1,604 @@
+// Memory-order queue of one context
+
+module sph_lsq_moq
+  import sph_pkg::*;
+  import sph_lsq_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input ctx_cfg_t cfg_i,
+    input logic     flush_i,
+    input commit_t  commit_i,
+
+    // Descriptors
+    input  logic      desc_valid_i,
+    input  mem_desc_t desc_i,
+    output logic      desc_ready_o,
+    output moq_idx_t  moq_tail_o,
+
+    // Dispatch
+    input logic disp_valid_i,
+    input uop_t disp_uop_i,
+
+    // Entry state for address generation
+    output moq_ptr_t                     head_o,
+    output moq_ptr_t                     tail_o,
+    output moq_ptr_t                     commit_o,
+    output moq_ptr_t                     flush_tail_o,
+    output vl_t       [MoqEntries-1:0]   ent_wf_o,
+    output mem_desc_t [MoqEntries-1:0]   ent_desc_o,
+    output logic      [MoqEntries-1:0]   ent_ready_o,
+    output logic      [MoqEntries-1:0]   ent_blocked_o,
+    output logic      [MoqEntries-1:0][UopsPerInsn-1:0] ent_disp_o,
+    input  moq_ptr_t                     ag_ptr_i,
+    input  logic                         ag_busy_i,
+    input  uop_idx_t                     ag_uop_i,
+    input  logic                         ag_fault_i,
+    input  vl_t                          ag_fault_elem_i,
+    input  logic                         ag_fault_mis_i,
+    input  logic                         ag_cnt_valid_i,
+    input  uop_idx_t                     ag_cnt_uop_i,
+    input  logic      [             2:0] ag_cnt_beats_i,
+
+    // Return crossbar
+    input  moq_idx_t      [NumPorts-1:0] look_moq_i,
+    input  uop_idx_t      [NumPorts-1:0] look_uop_i,
+    output rd_info_t      [NumPorts-1:0] look_info_o,
+    input  rd_line_done_t [NumPorts-1:0] line_done_i,
+
+    // Store side
+    output moq_idx_t                sdb_look_moq_o,
+    output uop_idx_t                sdb_look_uop_o,
+    input  logic                    sdb_look_ready_i,
+    input  moq_idx_t                drain_look_moq_i,
+    output st_info_t                drain_info_o,
+    input  logic                    drain_uop_done_i,
+    input  moq_idx_t                drain_uop_moq_i,
+    input  logic                    burst_inc_i,
+    input  moq_idx_t                burst_inc_moq_i,
+    input  logic     [NumPorts-1:0] burst_dec_i,
+    input  moq_idx_t [NumPorts-1:0] burst_dec_moq_i,
+
+    // Reports
+    output logic                   rpt_valid_o,
+    output logic                   rpt_post_o,
+    output logic                   rpt_done_o,
+    output lsq_done_t              rpt_done_data_o,
+    output row_post_t [NumLg-1:0]  rpt_post_data_o,
+    input  logic                   rpt_grant_i
+);
+
+  localparam int N = MoqEntries;
+
+  typedef enum logic [1:0] {
+    WkIdle,
+    WkUop,
+    WkPost
+  } wk_state_e;
+
+  // Entry arrays
+  logic [N-1:0] valid_q;
+  logic [N-1:0] ready_q;
+  logic [N-1:0] committed_q;
+  logic [N-1:0] keep_q;
+  mem_desc_t [N-1:0] desc_q;
+  addr_t [N-1:0] lo_q;
+  addr_t [N-1:0] hi_q;
+  vl_t [N-1:0] wf_q;
+  logic [N-1:0] wf_mis_q;
+  vl_t [N-1:0] bus_fault_q;
+  logic [N-1:0][N-1:0] block_q;
+  logic [N-1:0][3:0] cuops_q;
+  logic [N-1:0][3:0] duops_q;
+  logic [N-1:0][3:0] nlive_q;
+  logic [N-1:0][BurstCntW-1:0] bursts_q;
+  logic [N-1:0][UopsPerInsn-1:0] disp_q;
+  rob_idx_t [N-1:0][UopsPerInsn-1:0] rob_q;
+  preg_t [N-1:0][UopsPerInsn-1:0] vd_q;
+  logic [N-1:0][UopsPerInsn-1:0][LineCntW-1:0] cnt_q;
+
+  // Pointers
+  moq_ptr_t head_q;
+  moq_ptr_t tail_q;
+  moq_ptr_t commit_q;
+  moq_ptr_t wk_q;
+  uop_idx_t wk_uop_q;
+  row_t wk_row_q;
+  wk_state_e wk_state_q;
+
+  // Descriptor pipeline
+  logic b_valid_q;
+  moq_idx_t b_idx_q;
+  logic c_valid_q;
+  moq_idx_t c_idx_q;
+  addr_t c_lo_q;
+  addr_t c_hi_q;
+  logic [AddrW:0] c_room_q;
+  logic [3:0] c_nlive_q;
+
+  logic alloc;
+  moq_idx_t tail_idx;
+  moq_idx_t head_idx;
+  moq_idx_t commit_idx;
+  logic [N-1:0] free_vec;
+  logic head_free;
+  logic [N-1:0] finished;
+  logic [N-1:0] unfinished_store;
+  logic keep_commit;
+  moq_ptr_t flush_tail;
+  logic [N-1:0] drop_vec;
+
+  function automatic logic [MoqPtrW-1:0] ring_dist(input moq_ptr_t ptr, input moq_ptr_t base);
+    return ptr - base;
+  endfunction
+
+  function automatic int epr_log(input logic eew64);
+    return $clog2(RegBytes) - (eew64 ? 3 : 2);
+  endfunction
+
+  assign tail_idx = tail_q[MoqW-1:0];
+  assign head_idx = head_q[MoqW-1:0];
+  assign commit_idx = commit_q[MoqW-1:0];
+
+  // Accept descriptors while there is room
+  assign desc_ready_o = (ring_dist(tail_q, head_q) < MoqPtrW'(N)) && !flush_i && rst_ni;
+  assign alloc = desc_valid_i && desc_ready_o;
+  assign moq_tail_o = tail_idx;
+
+  // Classify entries
+  always_comb begin
+    for (int j = 0; j < N; j++) begin
+      logic done_all;
+      done_all = committed_q[j] ? (duops_q[j] == nlive_q[j]) : (keep_q[j] && (duops_q[j] == cuops_q[j]));
+      finished[j] = desc_q[j].store && done_all && (bursts_q[j] == '0);
+      unfinished_store[j] = valid_q[j] && ready_q[j]
+          && ((desc_q[j].mode == MemFence) || (desc_q[j].store && !finished[j]));
+    end
+  end
+
+  // Free the head entry once it is done
+  assign head_free = (head_q != tail_q) && valid_q[head_idx]
+      && ((committed_q[head_idx] && (!desc_q[head_idx].store || finished[head_idx]))
+          || (keep_q[head_idx] && finished[head_idx]));
+
+  always_comb begin
+    free_vec = '0;
+    if (head_free) free_vec[head_idx] = 1'b1;
+  end
+
+  // Work out what a flush keeps
+  assign keep_commit = (commit_q != tail_q) && valid_q[commit_idx] && desc_q[commit_idx].store
+      && (cuops_q[commit_idx] != '0) && !committed_q[commit_idx];
+  assign flush_tail = keep_commit ? commit_q + 1'b1 : commit_q;
+
+  always_comb begin
+    moq_ptr_t count;
+    count = tail_q - flush_tail;
+    for (int j = 0; j < N; j++) begin
+      moq_idx_t rel;
+      rel = MoqW'(j) - flush_tail[MoqW-1:0];
+      drop_vec[j] = ({1'b0, rel} < count);
+    end
+  end
+
+  assign head_o = head_q;
+  assign tail_o = tail_q;
+  assign commit_o = commit_q;
+  assign flush_tail_o = flush_tail;
+  assign ent_wf_o = wf_q;
+  assign ent_desc_o = desc_q;
+  assign ent_ready_o = ready_q & valid_q;
+  assign ent_disp_o = disp_q;
+
+  always_comb begin
+    for (int j = 0; j < N; j++) begin
+      ent_blocked_o[j] = |(block_q[j] & unfinished_store);
+    end
+  end
+
+  // Compute addresses of the new descriptor
+  addr_t b_lo;
+  addr_t b_hi;
+  logic [AddrW:0] b_room;
+  logic [3:0] b_nlive;
+  always_comb begin
+    mem_desc_t d;
+    int shift;
+    logic [VlW:0] vl_up;
+    d = desc_q[b_idx_q];
+    shift = d.eew64 ? 3 : 2;
+    b_lo = d.base + (addr_t'(d.vstart) << shift);
+    b_hi = d.base + (addr_t'(d.vl) << shift);
+    b_room = {1'b0, cfg_i.win_bound} - {1'b0, d.base};
+    vl_up = {1'b0, d.vl} + (VlW + 1)'((1 << epr_log(d.eew64)) - 1);
+    if (d.vl > d.vstart) begin
+      b_nlive = 4'((vl_up >> epr_log(d.eew64)) - ((VlW + 1)'(d.vstart) >> epr_log(d.eew64)));
+    end else begin
+      b_nlive = '0;
+    end
+  end
+
+  // Check the window and ordering of the new descriptor
+  vl_t c_wf;
+  logic c_mis;
+  logic [N-1:0] c_block;
+  always_comb begin
+    mem_desc_t d;
+    int shift;
+    logic [AddrW:0] limit;
+    d = desc_q[c_idx_q];
+    shift = d.eew64 ? 3 : 2;
+    c_mis = d.eew64 ? (d.base[2:0] != '0) : (d.base[1:0] != '0);
+    limit = c_room_q[AddrW] ? '0 : (c_room_q >> shift);
+    c_wf = d.vl;
+    if (d.mode == MemUnit && d.vl > d.vstart) begin
+      if (c_mis || (c_lo_q < cfg_i.win_base)) begin
+        c_wf = d.vstart;
+      end else if (limit < (AddrW + 1)'(d.vl)) begin
+        c_wf = (limit > (AddrW + 1)'(d.vstart)) ? vl_t'(limit) : d.vstart;
+      end
+    end
+    c_block = '0;
+    for (int j = 0; j < N; j++) begin
+      if (valid_q[j] && ready_q[j] && !free_vec[j] && (MoqW'(j) != c_idx_q)) begin
+        if (desc_q[j].mode == MemFence) begin
+          c_block[j] = 1'b1;
+        end else if (desc_q[j].store) begin
+          if (d.mode != MemUnit || desc_q[j].mode != MemUnit) begin
+            c_block[j] = 1'b1;
+          end else if ((c_lo_q < hi_q[j]) && (lo_q[j] < c_hi_q)) begin
+            c_block[j] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+      b_idx_q <= '0;
+      c_valid_q <= 1'b0;
+      c_idx_q <= '0;
+      c_lo_q <= '0;
+      c_hi_q <= '0;
+      c_room_q <= '0;
+      c_nlive_q <= '0;
+    end else begin
+      b_valid_q <= alloc;
+      if (alloc) b_idx_q <= tail_idx;
+      c_valid_q <= b_valid_q && !flush_i;
+      if (b_valid_q) begin
+        c_idx_q <= b_idx_q;
+        c_lo_q <= b_lo;
+        c_hi_q <= b_hi;
+        c_room_q <= b_room;
+        c_nlive_q <= b_nlive;
+      end
+      if (flush_i) b_valid_q <= 1'b0;
+    end
+  end
+
+  // Walker selection
+  moq_idx_t wk_idx;
+  mem_desc_t wk_desc;
+  logic wk_live;
+  logic wk_agen_past;
+  logic wk_uop_ready;
+  logic wk_fault;
+  vl_t wk_fault_elem;
+  cause_t wk_cause;
+  logic wk_emit;
+  logic wk_last_uop;
+  int wk_log;
+  assign wk_idx = wk_q[MoqW-1:0];
+  assign wk_desc = desc_q[wk_idx];
+  assign wk_log = epr_log(wk_desc.eew64);
+
+  always_comb begin
+    logic [VlW:0] uop_lo;
+    logic [VlW:0] uop_hi;
+    vl_t fe;
+    uop_lo = (VlW + 1)'(wk_uop_q) << wk_log;
+    uop_hi = ((VlW + 1)'(wk_uop_q) + 1'b1) << wk_log;
+    wk_live = ((VlW + 1)'(wk_desc.vl) > uop_lo) && ((VlW + 1)'(wk_desc.vstart) < uop_hi);
+    wk_last_uop = ({1'b0, wk_uop_q} + 1'b1) >= wk_desc.nregs;
+    wk_agen_past = (ring_dist(ag_ptr_i, head_q) > ring_dist(wk_q, head_q))
+        || ((ag_ptr_i == wk_q) && ag_busy_i && (ag_uop_i > wk_uop_q));
+    fe = (bus_fault_q[wk_idx] < wf_q[wk_idx]) ? bus_fault_q[wk_idx] : wf_q[wk_idx];
+    wk_fault_elem = fe;
+    wk_fault = (fe < wk_desc.vl) && ((VlW + 1)'(fe) >= uop_lo) && ((VlW + 1)'(fe) < uop_hi);
+    if (wk_desc.store) begin
+      wk_cause = wf_mis_q[wk_idx] ? CauseStoreMisaligned : CauseStoreAccess;
+    end else if (bus_fault_q[wk_idx] < wf_q[wk_idx]) begin
+      wk_cause = CauseLoadAccess;
+    end else begin
+      wk_cause = wf_mis_q[wk_idx] ? CauseLoadMisaligned : CauseLoadAccess;
+    end
+    if (wk_desc.store) begin
+      wk_uop_ready = sdb_look_ready_i;
+    end else begin
+      wk_uop_ready = disp_q[wk_idx][wk_uop_q] && wk_agen_past && (cnt_q[wk_idx][wk_uop_q] == '0);
+    end
+  end
+
+  assign sdb_look_moq_o = wk_idx;
+  assign sdb_look_uop_o = wk_uop_q;
+
+  // Build the report of the walker
+  always_comb begin
+    vl_t body_hi;
+    rpt_valid_o = 1'b0;
+    rpt_post_o = 1'b0;
+    rpt_done_o = 1'b0;
+    rpt_done_data_o = '0;
+    rpt_done_data_o.valid = 1'b1;
+    rpt_done_data_o.epoch = wk_desc.epoch;
+    rpt_done_data_o.rob = rob_q[wk_idx][wk_uop_q];
+    rpt_done_data_o.fault = wk_fault;
+    rpt_done_data_o.cause = wk_fault ? wk_cause : '0;
+    rpt_done_data_o.fault_elem = wk_fault ? elem_t'(wk_fault_elem) : '0;
+    body_hi = (wk_fault_elem < wk_desc.vl) ? wk_fault_elem : wk_desc.vl;
+    for (int g = 0; g < NumLg; g++) begin
+      rpt_post_data_o[g] = '0;
+      rpt_post_data_o[g].valid = 1'b1;
+      rpt_post_data_o[g].epoch = wk_desc.epoch;
+      rpt_post_data_o[g].rob = rob_q[wk_idx][wk_uop_q];
+      rpt_post_data_o[g].row = wk_row_q;
+      for (int h = 0; h < LgHalves; h++) begin
+        logic [VlW+1:0] elem;
+        elem = ((VlW + 2)'(wk_uop_q) << wk_log)
+            + ((VlW + 2)'((int'(wk_row_q) * RowHalvesLsq + g * LgHalves + h)) >> (wk_desc.eew64 ? 1 : 0));
+        rpt_post_data_o[g].delivered[h] = (elem >= (VlW + 2)'(wk_desc.vstart))
+            && (elem < (VlW + 2)'(body_hi));
+      end
+    end
+    if (wk_state_q == WkIdle && wk_q != tail_q && valid_q[wk_idx] && ready_q[wk_idx]
+        && wk_desc.mode == MemFence) begin
+      rpt_valid_o = (wk_q == head_q) && disp_q[wk_idx][0];
+      rpt_done_o = 1'b1;
+      rpt_done_data_o.rob = rob_q[wk_idx][0];
+      rpt_done_data_o.fault = 1'b0;
+      rpt_done_data_o.cause = '0;
+      rpt_done_data_o.fault_elem = '0;
+    end else if (wk_state_q == WkUop && wk_live && wk_desc.store) begin
+      rpt_valid_o = wk_uop_ready;
+      rpt_done_o = 1'b1;
+    end else if (wk_state_q == WkPost) begin
+      rpt_valid_o = 1'b1;
+      rpt_post_o = 1'b1;
+      rpt_done_o = (wk_row_q == row_t'(RowsPerReg - 1));
+    end
+  end
+
+  assign wk_emit = rpt_valid_o && rpt_grant_i;
+
+  // Look up load state for the return crossbar
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      moq_idx_t m;
+      m = look_moq_i[p];
+      look_info_o[p].disp = valid_q[m] && disp_q[m][look_uop_i[p]];
+      look_info_o[p].epoch = desc_q[m].epoch;
+      look_info_o[p].vd = vd_q[m][look_uop_i[p]];
+      look_info_o[p].eew64 = desc_q[m].eew64;
+      look_info_o[p].elem_lo = desc_q[m].vstart;
+      look_info_o[p].elem_hi = (wf_q[m] < desc_q[m].vl) ? wf_q[m] : desc_q[m].vl;
+    end
+  end
+
+  // Look up store state for the drain
+  always_comb begin
+    drain_info_o.base = desc_q[drain_look_moq_i].base;
+    drain_info_o.eew64 = desc_q[drain_look_moq_i].eew64;
+    drain_info_o.elem_lo = desc_q[drain_look_moq_i].vstart;
+    drain_info_o.elem_hi = (wf_q[drain_look_moq_i] < desc_q[drain_look_moq_i].vl)
+        ? wf_q[drain_look_moq_i] : desc_q[drain_look_moq_i].vl;
+  end
+
+  // Update entries
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      ready_q <= '0;
+      committed_q <= '0;
+      keep_q <= '0;
+      desc_q <= '0;
+      lo_q <= '0;
+      hi_q <= '0;
+      wf_q <= '0;
+      wf_mis_q <= '0;
+      bus_fault_q <= '0;
+      block_q <= '0;
+      cuops_q <= '0;
+      duops_q <= '0;
+      nlive_q <= '0;
+      bursts_q <= '0;
+      disp_q <= '0;
+      rob_q <= '0;
+      vd_q <= '0;
+      cnt_q <= '0;
+    end else begin
+      // Allocate
+      if (alloc) begin
+        valid_q[tail_idx] <= 1'b1;
+        ready_q[tail_idx] <= 1'b0;
+        committed_q[tail_idx] <= 1'b0;
+        keep_q[tail_idx] <= 1'b0;
+        desc_q[tail_idx] <= desc_i;
+        wf_mis_q[tail_idx] <= 1'b0;
+        bus_fault_q[tail_idx] <= '1;
+        block_q[tail_idx] <= '0;
+        cuops_q[tail_idx] <= '0;
+        duops_q[tail_idx] <= '0;
+        bursts_q[tail_idx] <= '0;
+        disp_q[tail_idx] <= '0;
+        cnt_q[tail_idx] <= '0;
+      end
+
+      // Finish the window and ordering checks
+      if (c_valid_q) begin
+        ready_q[c_idx_q] <= 1'b1;
+        lo_q[c_idx_q] <= c_lo_q;
+        hi_q[c_idx_q] <= c_hi_q;
+        wf_q[c_idx_q] <= c_wf;
+        wf_mis_q[c_idx_q] <= c_mis;
+        block_q[c_idx_q] <= c_block;
+        nlive_q[c_idx_q] <= c_nlive_q;
+      end
+
+      // Record faults found during address generation
+      if (ag_fault_i && ag_fault_elem_i < wf_q[ag_ptr_i[MoqW-1:0]]) begin
+        wf_q[ag_ptr_i[MoqW-1:0]] <= ag_fault_elem_i;
+        wf_mis_q[ag_ptr_i[MoqW-1:0]] <= ag_fault_mis_i;
+      end
+
+      // Record dispatch
+      if (disp_valid_i) begin
+        disp_q[disp_uop_i.moq][disp_uop_i.uop_idx] <= 1'b1;
+        rob_q[disp_uop_i.moq][disp_uop_i.uop_idx] <= disp_uop_i.rob;
+        vd_q[disp_uop_i.moq][disp_uop_i.uop_idx] <= disp_uop_i.vd;
+      end
+
+      // Count lines per micro-op
+      for (int j = 0; j < N; j++) begin
+        for (int u = 0; u < UopsPerInsn; u++) begin
+          logic [LineCntW-1:0] count;
+          count = cnt_q[j][u];
+          if (ag_cnt_valid_i && ag_ptr_i[MoqW-1:0] == MoqW'(j) && ag_cnt_uop_i == UopW'(u)) begin
+            count = count + LineCntW'(ag_cnt_beats_i);
+          end
+          for (int p = 0; p < NumPorts; p++) begin
+            if (line_done_i[p].valid && line_done_i[p].moq == MoqW'(j)
+                && line_done_i[p].uop == UopW'(u) && line_done_i[p].epoch == desc_q[j].epoch) begin
+              count = count - 1'b1;
+            end
+          end
+          if (!(alloc && tail_idx == MoqW'(j))) cnt_q[j][u] <= count;
+        end
+      end
+
+      // Keep the lowest bus fault
+      for (int p = 0; p < NumPorts; p++) begin
+        if (line_done_i[p].valid && line_done_i[p].err
+            && line_done_i[p].epoch == desc_q[line_done_i[p].moq].epoch
+            && line_done_i[p].err_elem < bus_fault_q[line_done_i[p].moq]) begin
+          bus_fault_q[line_done_i[p].moq] <= line_done_i[p].err_elem;
+        end
+      end
+
+      // Count store progress
+      for (int j = 0; j < N; j++) begin
+        logic [BurstCntW-1:0] bursts;
+        bursts = bursts_q[j];
+        if (burst_inc_i && burst_inc_moq_i == MoqW'(j)) bursts = bursts + 1'b1;
+        for (int p = 0; p < NumPorts; p++) begin
+          if (burst_dec_i[p] && burst_dec_moq_i[p] == MoqW'(j)) bursts = bursts - 1'b1;
+        end
+        bursts_q[j] <= bursts;
+        if (drain_uop_done_i && drain_uop_moq_i == MoqW'(j)) duops_q[j] <= duops_q[j] + 1'b1;
+      end
+
+      // Note commits in program order
+      if (commit_i.valid && commit_i.mem && (commit_q != tail_q)) begin
+        if (commit_i.store) cuops_q[commit_idx] <= cuops_q[commit_idx] + 1'b1;
+        if (commit_i.last) committed_q[commit_idx] <= 1'b1;
+      end
+
+      // Release the head
+      if (head_free) begin
+        valid_q[head_idx] <= 1'b0;
+        for (int j = 0; j < N; j++) block_q[j][head_idx] <= 1'b0;
+      end
+
+      // Drop uncommitted entries
+      if (flush_i) begin
+        for (int j = 0; j < N; j++) begin
+          if (drop_vec[j]) begin
+            valid_q[j] <= 1'b0;
+            ready_q[j] <= 1'b0;
+          end
+        end
+        if (keep_commit) keep_q[commit_idx] <= 1'b1;
+      end
+    end
+  end
+
+  // Advance the pointers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      tail_q <= '0;
+      commit_q <= '0;
+    end else begin
+      if (head_free) head_q <= head_q + 1'b1;
+      if (flush_i) begin
+        tail_q <= flush_tail;
+        commit_q <= flush_tail;
+      end else begin
+        if (alloc) tail_q <= tail_q + 1'b1;
+        if (commit_i.valid && commit_i.mem && commit_i.last && (commit_q != tail_q)) begin
+          commit_q <= commit_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Walk the entries in program order and report
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wk_q <= '0;
+      wk_uop_q <= '0;
+      wk_row_q <= '0;
+      wk_state_q <= WkIdle;
+    end else if (flush_i && (ring_dist(wk_q, head_q) >= ring_dist(commit_q, head_q))) begin
+      wk_q <= flush_tail;
+      wk_uop_q <= '0;
+      wk_row_q <= '0;
+      wk_state_q <= WkIdle;
+    end else begin
+      unique case (wk_state_q)
+        WkIdle: begin
+          if (wk_q != tail_q && valid_q[wk_idx] && ready_q[wk_idx]) begin
+            if (wk_desc.mode == MemFence) begin
+              if (wk_emit) wk_q <= wk_q + 1'b1;
+            end else begin
+              wk_uop_q <= '0;
+              wk_state_q <= WkUop;
+            end
+          end
+        end
+        WkUop: begin
+          if (!wk_live || (wk_desc.store && wk_emit)) begin
+            if (wk_last_uop) begin
+              wk_q <= wk_q + 1'b1;
+              wk_state_q <= WkIdle;
+            end else begin
+              wk_uop_q <= wk_uop_q + 1'b1;
+            end
+          end else if (!wk_desc.store && wk_uop_ready) begin
+            wk_row_q <= '0;
+            wk_state_q <= WkPost;
+          end
+        end
+        WkPost: begin
+          if (wk_emit) begin
+            wk_row_q <= wk_row_q + 1'b1;
+            if (wk_row_q == row_t'(RowsPerReg - 1)) begin
+              if (wk_last_uop) begin
+                wk_q <= wk_q + 1'b1;
+                wk_state_q <= WkIdle;
+              end else begin
+                wk_uop_q <= wk_uop_q + 1'b1;
+                wk_state_q <= WkUop;
+              end
+            end
+          end
+        end
+        default: wk_state_q <= WkIdle;
+      endcase
+    end
+  end
+
+endmodule

@@ -1,0 +1,92 @@
+// Load-store queue internal types
+
+package sph_lsq_pkg;
+  import sph_pkg::*;
+
+  // Geometry
+  localparam int RegBytes = Vlen / 8;
+  localparam int RegHalves = RegBytes / 4;
+  localparam int RowHalvesLsq = RowW / 32;
+  localparam int LineWords = LineBytes / 4;
+  localparam int UopsPerInsn = 8;
+  localparam int UopW = 3;
+  localparam int GroupByteW = $clog2(RegBytes * UopsPerInsn) + 1;
+  localparam int OfsW = $clog2(RegHalves) + 2;
+  localparam int LineCntW = 8;
+  localparam int MoqPtrW = MoqW + 1;
+  localparam int BurstCntW = 8;
+  localparam int RdTrkCntW = $clog2(NumRdTrk + 1);
+  localparam int WrTrkCntW = $clog2(NumWrTrk + 1);
+  localparam int SdbCntW = $clog2(NumSdbSlots + 1);
+  localparam int ReqFifoDepth = 2;
+
+  typedef logic [UopW-1:0] uop_idx_t;
+  typedef logic [MoqPtrW-1:0] moq_ptr_t;
+  typedef logic signed [OfsW-1:0] ofs_t;
+  typedef logic [ArIdW-1:0] rd_trk_t;
+  typedef logic [AwIdW-1:0] wr_trk_t;
+
+  // Read burst request, context to read port
+  typedef struct packed {
+    epoch_t epoch;
+    moq_idx_t moq;
+    uop_idx_t uop;
+    ofs_t ofs;
+    addr_t addr;
+    logic [1:0] beats_m1;
+    logic early;
+    logic single;
+    vl_t elem;
+  } rd_req_t;
+
+  // Dispatched load state seen by the return crossbar
+  typedef struct packed {
+    logic disp;
+    epoch_t epoch;
+    preg_t vd;
+    logic eew64;
+    vl_t elem_lo;
+    vl_t elem_hi;
+  } rd_info_t;
+
+  // Line written or cut, read port to context
+  typedef struct packed {
+    logic valid;
+    epoch_t epoch;
+    moq_idx_t moq;
+    uop_idx_t uop;
+    logic err;
+    vl_t err_elem;
+  } rd_line_done_t;
+
+  // Store window state seen by the drain
+  typedef struct packed {
+    addr_t base;
+    logic eew64;
+    vl_t elem_lo;
+    vl_t elem_hi;
+  } st_info_t;
+
+  // Drained store line, drain to write port
+  typedef struct packed {
+    ctx_t ctx;
+    moq_idx_t moq;
+    wr_trk_t trk;
+    addr_t addr;
+    logic [1:0] beats_m1;
+  } wr_burst_t;
+
+  typedef struct packed {
+    logic [AxiDataW-1:0] data;
+    logic [AxiStrbW-1:0] strb;
+  } wr_line_t;
+
+  // Write tracker released, write port to contexts
+  typedef struct packed {
+    logic valid;
+    ctx_t ctx;
+    moq_idx_t moq;
+    wr_trk_t trk;
+  } wr_done_t;
+
+endpackage

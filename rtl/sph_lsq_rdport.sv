@@ -1,0 +1,560 @@
+// Read trackers and return path of one AXI port
+
+module sph_lsq_rdport
+  import sph_pkg::*;
+  import sph_lsq_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input ctx_cfg_t [NumCtx-1:0] cfg_i,
+    input epoch_t   [NumCtx-1:0] epoch_i,
+
+    // Requests per context
+    input  logic    [NumCtx-1:0] req_valid_i,
+    input  rd_req_t [NumCtx-1:0] req_i,
+    output logic    [NumCtx-1:0] req_ready_o,
+    output logic    [NumCtx-1:0] stall_o,
+
+    // AXI4 read
+    output logic    ar_valid_o,
+    output axi_ar_t ar_o,
+    input  logic    ar_ready_i,
+    input  logic    r_valid_i,
+    input  axi_r_t  r_i,
+    output logic    r_ready_o,
+
+    // Load state of each context
+    output moq_idx_t      [NumCtx-1:0] look_moq_o,
+    output uop_idx_t      [NumCtx-1:0] look_uop_o,
+    input  rd_info_t      [NumCtx-1:0] look_info_i,
+    output rd_line_done_t [NumCtx-1:0] line_done_o,
+
+    // Row slices
+    output vrf_wr_t [NumLg-1:0] wr_o,
+    input  logic    [NumLg-1:0] wr_ready_i
+);
+
+  localparam int T = NumRdTrk;
+  localparam int RowLog = $clog2(RowHalvesLsq);
+  localparam int RegLog = $clog2(RegBytes);
+  localparam int QPtrW = ArIdW + 1;
+  localparam int CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
+
+  typedef struct packed {
+    rd_trk_t id;
+    logic [1:0] beats_m1;
+  } dq_entry_t;
+
+  typedef struct packed {
+    ctx_t ctx;
+    epoch_t epoch;
+    moq_idx_t moq;
+    uop_idx_t uop;
+    preg_t vd;
+    logic eew64;
+    vl_t elem_lo;
+    vl_t elem_hi;
+    ofs_t ofs;
+    logic err;
+  } line_meta_t;
+
+  // Request queues
+  rd_req_t [NumCtx-1:0][ReqFifoDepth-1:0] rq_q;
+  logic [NumCtx-1:0][$clog2(ReqFifoDepth+1)-1:0] rq_count_q;
+  logic [NumCtx-1:0] rq_rd_q;
+  logic [NumCtx-1:0] rq_wr_q;
+  rd_req_t [NumCtx-1:0] rq_head;
+  logic [NumCtx-1:0] rq_pop;
+
+  // Trackers
+  rd_trk_t [T-1:0] free_q;
+  logic [ArIdW-1:0] free_rd_q;
+  logic [ArIdW-1:0] free_wr_q;
+  logic [RdTrkCntW-1:0] free_count_q;
+  logic [NumCtx-1:0][RdTrkCntW-1:0] held_q;
+  ctx_t [T-1:0] trk_ctx_q;
+  epoch_t [T-1:0] trk_epoch_q;
+  moq_idx_t [T-1:0] trk_moq_q;
+  uop_idx_t [T-1:0] trk_uop_q;
+  ofs_t [T-1:0] trk_ofs_q;
+  logic [T-1:0] trk_single_q;
+  vl_t [T-1:0] trk_elem_q;
+  logic [T-1:0] trk_ret_q;
+  logic [T-1:0] trk_err_q;
+  rd_trk_t [T-1:0][3:0] id_map_q;
+  logic [T-1:0][1:0] trk_beat_q;
+
+  // Delivery order per context
+  dq_entry_t [NumCtx-1:0][T-1:0] dq_q;
+  logic [NumCtx-1:0][QPtrW-1:0] dq_rd_q;
+  logic [NumCtx-1:0][QPtrW-1:0] dq_wr_q;
+  logic [NumCtx-1:0][1:0] dq_beat_q;
+
+  // Address channel
+  logic ar_valid_q;
+  axi_ar_t ar_q;
+
+  // Line pipeline
+  logic fetch_valid_q;
+  line_meta_t fetch_meta_q;
+  line_meta_t [1:0] line_meta_q;
+  logic [1:0][LineW-1:0] line_data_q;
+  logic [1:0] line_valid_q;
+  logic line_rd_q;
+  logic line_wr_q;
+  logic started_q;
+  row_t row_q;
+  logic [NumLg-1:0] acc_q;
+  logic [LineW-1:0] ram_rdata;
+  rd_trk_t r_trk;
+
+  // Queue requests per context
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      req_ready_o[c] = rst_ni && (rq_count_q[c] < ReqFifoDepth);
+      rq_head[c] = rq_q[c][rq_rd_q[c]];
+    end
+  end
+
+  // Check tracker shares
+  logic [NumCtx-1:0] rq_valid;
+  logic [NumCtx-1:0] rq_stale;
+  logic [NumCtx-1:0] rq_fit;
+  logic [NumCtx-1:0][2:0] rq_cost;
+  logic [NumCtx-1:0][WeightW-1:0] arb_weight;
+  logic [NumCtx-1:0][CreditW-1:0] arb_burst;
+  always_comb begin
+    logic [NumCtx-1:0][RdTrkCntW:0] unused_min;
+    logic [RdTrkCntW+2:0] unused_total;
+    unused_total = '0;
+    for (int c = 0; c < NumCtx; c++) begin
+      unused_min[c] = '0;
+      if (cfg_i[c].enable && ({1'b0, RdTrkCntW'(cfg_i[c].rdtrk_min)} > {1'b0, held_q[c]})) begin
+        unused_min[c] = {1'b0, RdTrkCntW'(cfg_i[c].rdtrk_min)} - {1'b0, held_q[c]};
+      end
+      unused_total = unused_total + (RdTrkCntW + 3)'(unused_min[c]);
+    end
+    for (int c = 0; c < NumCtx; c++) begin
+      logic [RdTrkCntW+2:0] others;
+      logic [RdTrkCntW+2:0] reserve;
+      logic [RdTrkCntW+2:0] limit;
+      rq_valid[c] = (rq_count_q[c] != '0);
+      rq_stale[c] = rq_valid[c] && (rq_head[c].epoch != epoch_i[c]);
+      rq_cost[c] = {1'b0, rq_head[c].beats_m1} + 3'd1;
+      others = unused_total - (RdTrkCntW + 3)'(unused_min[c]);
+      reserve = rq_head[c].early ? (RdTrkCntW + 3)'(8) : '0;
+      limit = (RdTrkCntW + 3)'(cfg_i[c].rdtrk_min) + (RdTrkCntW + 3)'(cfg_i[c].rdtrk_cap);
+      rq_fit[c] = ((RdTrkCntW + 3)'(free_count_q) >= others + reserve + (RdTrkCntW + 3)'(rq_cost[c]))
+          && ((RdTrkCntW + 3)'(held_q[c]) + (RdTrkCntW + 3)'(rq_cost[c]) + reserve <= limit);
+      arb_weight[c] = (cfg_i[c].weight == '0) ? WeightW'(1) : cfg_i[c].weight;
+      arb_burst[c] = cfg_i[c].burst_credit;
+    end
+  end
+
+  // Choose a context for the next AR
+  logic [NumCtx-1:0] ar_req;
+  logic [NumCtx-1:0] ar_wait;
+  logic [NumCtx-1:0] ar_grant;
+  logic ar_grant_valid;
+  logic [CtxIdxW-1:0] ar_grant_idx;
+  logic ar_load;
+  logic ar_take;
+  rd_req_t ar_req_sel;
+
+  assign ar_load = !ar_valid_q || ar_ready_i;
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      ar_req[c]  = rq_valid[c] && !rq_stale[c] && rq_fit[c];
+      ar_wait[c] = rq_valid[c] && !rq_stale[c] && !rq_fit[c];
+    end
+  end
+
+  sph_wdrr_arb #(
+      .N      (NumCtx),
+      .WeightW(WeightW),
+      .CostW  (3),
+      .CreditW(CreditW)
+  ) u_ar_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (ar_req),
+      .wait_i       (ar_wait),
+      .cost_i       (rq_cost),
+      .weight_i     (arb_weight),
+      .burst_i      (arb_burst),
+      .grant_o      (ar_grant),
+      .grant_valid_o(ar_grant_valid),
+      .grant_idx_o  (ar_grant_idx),
+      .advance_i    (ar_load)
+  );
+
+  assign ar_take = ar_grant_valid && ar_load;
+  assign ar_req_sel = rq_head[ar_grant_idx];
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      rq_pop[c]  = rq_stale[c] || (ar_take && ar_grant[c]);
+      stall_o[c] = ar_wait[c] || (ar_req[c] && !(ar_take && ar_grant[c]));
+    end
+  end
+
+  // Pick the trackers of the burst
+  rd_trk_t [3:0] new_trk;
+  always_comb begin
+    for (int i = 0; i < 4; i++) begin
+      new_trk[i] = free_q[free_rd_q+ArIdW'(i)];
+    end
+  end
+
+  // Choose a returned line for the crossbar
+  rd_trk_t [NumCtx-1:0] cur_trk;
+  logic [NumCtx-1:0] cur_valid;
+  logic [NumCtx-1:0] cur_stale;
+  logic [NumCtx-1:0] xb_req;
+  logic [NumCtx-1:0] xb_grant;
+  logic xb_grant_valid;
+  logic [CtxIdxW-1:0] xb_grant_idx;
+  logic [NumCtx-1:0][2:0] xb_cost;
+  logic xb_take;
+  logic xb_credit;
+  logic line_pop;
+  logic [1:0] line_count;
+  rd_trk_t pick_trk;
+  logic free_push;
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      dq_entry_t head;
+      head = dq_q[c][dq_rd_q[c][ArIdW-1:0]];
+      cur_trk[c] = id_map_q[head.id][dq_beat_q[c]];
+      cur_valid[c] = (dq_rd_q[c] != dq_wr_q[c]) && trk_ret_q[cur_trk[c]];
+      cur_stale[c] = trk_epoch_q[cur_trk[c]] != epoch_i[c];
+      look_moq_o[c] = trk_moq_q[cur_trk[c]];
+      look_uop_o[c] = trk_uop_q[cur_trk[c]];
+      xb_req[c] = cur_valid[c] && (cur_stale[c] || (look_info_i[c].disp && xb_credit));
+      xb_cost[c] = 3'd1;
+    end
+  end
+
+  assign line_count = 2'(line_valid_q[0]) + 2'(line_valid_q[1]);
+  assign xb_credit  = (line_count + 2'(fetch_valid_q) - 2'(line_pop)) < 2'd2;
+
+  sph_wdrr_arb #(
+      .N      (NumCtx),
+      .WeightW(WeightW),
+      .CostW  (3),
+      .CreditW(CreditW)
+  ) u_xb_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (xb_req),
+      .wait_i       ('0),
+      .cost_i       (xb_cost),
+      .weight_i     (arb_weight),
+      .burst_i      (arb_burst),
+      .grant_o      (xb_grant),
+      .grant_valid_o(xb_grant_valid),
+      .grant_idx_o  (xb_grant_idx),
+      .advance_i    (1'b1)
+  );
+
+  assign xb_take   = xb_grant_valid;
+  assign pick_trk  = cur_trk[xb_grant_idx];
+  assign free_push = xb_take;
+
+  // Describe the picked line
+  line_meta_t pick_meta;
+  always_comb begin
+    rd_info_t info;
+    info = look_info_i[xb_grant_idx];
+    pick_meta.ctx = ctx_t'(xb_grant_idx);
+    pick_meta.epoch = trk_epoch_q[pick_trk];
+    pick_meta.moq = trk_moq_q[pick_trk];
+    pick_meta.uop = trk_uop_q[pick_trk];
+    pick_meta.vd = info.vd;
+    pick_meta.eew64 = info.eew64;
+    pick_meta.ofs = trk_ofs_q[pick_trk];
+    pick_meta.err = trk_err_q[pick_trk];
+    if (trk_single_q[pick_trk]) begin
+      pick_meta.elem_lo = trk_elem_q[pick_trk];
+      pick_meta.elem_hi = trk_elem_q[pick_trk] + 1'b1;
+    end else begin
+      pick_meta.elem_lo = info.elem_lo;
+      pick_meta.elem_hi = info.elem_hi;
+    end
+  end
+
+  // Line buffers
+  sph_lsq_ram #(
+      .Depth(T),
+      .Width(LineW)
+  ) u_line_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (r_valid_i && r_ready_o),
+      .wr_addr_i(r_trk),
+      .wr_data_i(r_i.data),
+      .rd_en_i  (xb_take && !cur_stale[xb_grant_idx]),
+      .rd_addr_i(pick_trk),
+      .rd_data_o(ram_rdata)
+  );
+
+  // Map a returning beat to its tracker
+  // The burst's ID is its last tracker, which is freed only after the last beat has returned
+  // and been delivered, so neither the ID nor its beat map is reused while the burst is live.
+  assign r_trk = id_map_q[r_i.id][trk_beat_q[r_i.id]];
+  assign r_ready_o = rst_ni;
+
+  // Step through the rows of the head line
+  line_meta_t head_meta;
+  logic [LineW-1:0] head_data;
+  row_t row_first;
+  row_t row_last;
+  row_t row_cur;
+  logic [NumLg-1:0] step_need;
+  logic step_done;
+  logic line_done;
+  vl_t first_elem;
+
+  assign head_meta = line_meta_q[line_rd_q];
+  assign head_data = line_data_q[line_rd_q];
+
+  always_comb begin
+    logic signed [OfsW:0] lo_half;
+    logic signed [OfsW:0] hi_half;
+    int elem_log;
+    logic [VlW+1:0] elem_base;
+    elem_log = RegLog - (head_meta.eew64 ? 3 : 2);
+    lo_half  = (head_meta.ofs < 0) ? '0 : (OfsW + 1)'(head_meta.ofs);
+    hi_half  = (OfsW + 1)'(head_meta.ofs) + (OfsW + 1)'(LineWords - 1);
+    if (hi_half > (OfsW + 1)'(RegHalves - 1)) hi_half = (OfsW + 1)'(RegHalves - 1);
+    row_first = row_t'(lo_half >>> RowLog);
+    row_last = row_t'(hi_half >>> RowLog);
+    row_cur = started_q ? row_q : row_first;
+    elem_base = (VlW + 2)'(head_meta.uop) << elem_log;
+    first_elem = vl_t'(elem_base + ((VlW + 2)'(lo_half) >> (head_meta.eew64 ? 1 : 0)));
+    if (first_elem < head_meta.elem_lo) first_elem = head_meta.elem_lo;
+
+    for (int g = 0; g < NumLg; g++) begin
+      wr_o[g] = '0;
+      wr_o[g].ctx = head_meta.ctx;
+      wr_o[g].epoch = head_meta.epoch;
+      wr_o[g].preg = head_meta.vd;
+      wr_o[g].row = row_cur;
+      for (int h = 0; h < LgHalves; h++) begin
+        logic signed [OfsW+1:0] half;
+        logic signed [OfsW+1:0] rel;
+        logic [VlW+1:0] elem;
+        logic [3:0] word;
+        half = (OfsW + 2)'(int'(row_cur) * RowHalvesLsq + g * LgHalves + h);
+        rel = half - (OfsW + 2)'(head_meta.ofs);
+        word = rel[3:0];
+        elem = elem_base + ((VlW + 2)'(half) >> (head_meta.eew64 ? 1 : 0));
+        wr_o[g].data[32*h+:32] = head_data[32*word+:32];
+        wr_o[g].half_en[h] = (rel >= 0) && (rel < LineWords) && !head_meta.err
+            && (elem >= (VlW + 2)'(head_meta.elem_lo)) && (elem < (VlW + 2)'(head_meta.elem_hi));
+      end
+      step_need[g]  = line_valid_q[line_rd_q] && (wr_o[g].half_en != '0) && !acc_q[g];
+      wr_o[g].valid = step_need[g];
+    end
+  end
+
+  assign step_done = line_valid_q[line_rd_q] && ((step_need & ~wr_ready_i) == '0);
+  assign line_done = step_done && (row_cur == row_last || head_meta.err);
+  assign line_pop  = line_done;
+
+  // Report lines written or cut
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      line_done_o[c] = '0;
+      line_done_o[c].valid = line_done && (head_meta.ctx == ctx_t'(c));
+      line_done_o[c].epoch = head_meta.epoch;
+      line_done_o[c].moq = head_meta.moq;
+      line_done_o[c].uop = head_meta.uop;
+      line_done_o[c].err = head_meta.err;
+      line_done_o[c].err_elem = first_elem;
+    end
+  end
+
+  // AXI read address
+  assign ar_valid_o = ar_valid_q;
+  assign ar_o = ar_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+      ar_q <= '0;
+    end else if (ar_load) begin
+      ar_valid_q <= ar_take;
+      if (ar_take) begin
+        ar_q.id <= new_trk[ar_req_sel.beats_m1];
+        ar_q.addr <= ar_req_sel.addr;
+        ar_q.len <= 8'(ar_req_sel.beats_m1);
+        ar_q.size <= 3'd6;
+        ar_q.burst <= AxiBurstIncr;
+        ar_q.cache <= 4'b0011;
+        ar_q.prot <= 3'b010;
+      end
+    end
+  end
+
+  // Request queues
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rq_q <= '0;
+      rq_count_q <= '0;
+      rq_rd_q <= '0;
+      rq_wr_q <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        logic push;
+        push = req_valid_i[c] && req_ready_o[c];
+        if (push) begin
+          rq_q[c][rq_wr_q[c]] <= req_i[c];
+          rq_wr_q[c] <= !rq_wr_q[c];
+        end
+        if (rq_pop[c]) rq_rd_q[c] <= !rq_rd_q[c];
+        rq_count_q[c] <= rq_count_q[c] + 2'(push) - 2'(rq_pop[c]);
+      end
+    end
+  end
+
+  // Tracker free list and shares
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int t = 0; t < T; t++) free_q[t] <= rd_trk_t'(t);
+      free_rd_q <= '0;
+      free_wr_q <= '0;
+      free_count_q <= RdTrkCntW'(T);
+      held_q <= '0;
+    end else begin
+      logic [RdTrkCntW-1:0] count;
+      count = free_count_q;
+      if (ar_take) begin
+        free_rd_q <= free_rd_q + ArIdW'(rq_cost[ar_grant_idx]);
+        count = count - RdTrkCntW'(rq_cost[ar_grant_idx]);
+      end
+      if (free_push) begin
+        free_q[free_wr_q] <= pick_trk;
+        free_wr_q <= free_wr_q + 1'b1;
+        count = count + 1'b1;
+      end
+      free_count_q <= count;
+      for (int c = 0; c < NumCtx; c++) begin
+        logic [RdTrkCntW-1:0] held;
+        held = held_q[c];
+        if (ar_take && ar_grant[c]) held = held + RdTrkCntW'(rq_cost[c]);
+        if (free_push && xb_grant[c]) held = held - 1'b1;
+        held_q[c] <= held;
+      end
+    end
+  end
+
+  // Tracker state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trk_ctx_q <= '0;
+      trk_epoch_q <= '0;
+      trk_moq_q <= '0;
+      trk_uop_q <= '0;
+      trk_ofs_q <= '0;
+      trk_single_q <= '0;
+      trk_elem_q <= '0;
+      trk_ret_q <= '0;
+      trk_err_q <= '0;
+      id_map_q <= '0;
+      trk_beat_q <= '0;
+    end else begin
+      if (ar_take) begin
+        for (int i = 0; i < 4; i++) begin
+          if (2'(i) <= ar_req_sel.beats_m1) begin
+            trk_ctx_q[new_trk[i]] <= ctx_t'(ar_grant_idx);
+            trk_epoch_q[new_trk[i]] <= ar_req_sel.epoch;
+            trk_moq_q[new_trk[i]] <= ar_req_sel.moq;
+            trk_uop_q[new_trk[i]] <= ar_req_sel.uop;
+            trk_ofs_q[new_trk[i]] <= ar_req_sel.ofs + ofs_t'(i * LineWords);
+            trk_single_q[new_trk[i]] <= ar_req_sel.single;
+            trk_elem_q[new_trk[i]] <= ar_req_sel.elem;
+            trk_ret_q[new_trk[i]] <= 1'b0;
+            trk_err_q[new_trk[i]] <= 1'b0;
+          end
+        end
+        for (int i = 0; i < 4; i++) id_map_q[new_trk[ar_req_sel.beats_m1]][i] <= new_trk[i];
+        trk_beat_q[new_trk[ar_req_sel.beats_m1]] <= '0;
+      end
+      if (r_valid_i && r_ready_o) begin
+        trk_ret_q[r_trk]   <= 1'b1;
+        trk_err_q[r_trk]   <= r_i.resp[1];
+        trk_beat_q[r_i.id] <= trk_beat_q[r_i.id] + 1'b1;
+      end
+    end
+  end
+
+  // Delivery order
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dq_q <= '0;
+      dq_rd_q <= '0;
+      dq_wr_q <= '0;
+      dq_beat_q <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        dq_entry_t head;
+        head = dq_q[c][dq_rd_q[c][ArIdW-1:0]];
+        if (ar_take && ar_grant[c]) begin
+          dq_q[c][dq_wr_q[c][ArIdW-1:0]] <= '{
+              id: new_trk[ar_req_sel.beats_m1],
+              beats_m1: ar_req_sel.beats_m1
+          };
+          dq_wr_q[c] <= dq_wr_q[c] + 1'b1;
+        end
+        if (xb_take && xb_grant[c]) begin
+          if (dq_beat_q[c] == head.beats_m1) begin
+            dq_beat_q[c] <= '0;
+            dq_rd_q[c]   <= dq_rd_q[c] + 1'b1;
+          end else begin
+            dq_beat_q[c] <= dq_beat_q[c] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Line pipeline
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_valid_q <= 1'b0;
+      fetch_meta_q <= '0;
+      line_meta_q <= '0;
+      line_data_q <= '0;
+      line_valid_q <= '0;
+      line_rd_q <= 1'b0;
+      line_wr_q <= 1'b0;
+      started_q <= 1'b0;
+      row_q <= '0;
+      acc_q <= '0;
+    end else begin
+      fetch_valid_q <= xb_take && !cur_stale[xb_grant_idx];
+      if (xb_take) fetch_meta_q <= pick_meta;
+      if (fetch_valid_q) begin
+        line_meta_q[line_wr_q] <= fetch_meta_q;
+        line_data_q[line_wr_q] <= ram_rdata;
+        line_valid_q[line_wr_q] <= 1'b1;
+        line_wr_q <= !line_wr_q;
+      end
+      if (line_pop) begin
+        line_valid_q[line_rd_q] <= 1'b0;
+        line_rd_q <= !line_rd_q;
+        started_q <= 1'b0;
+        acc_q <= '0;
+      end else if (step_done) begin
+        started_q <= 1'b1;
+        row_q <= row_cur + 1'b1;
+        acc_q <= '0;
+      end else if (line_valid_q[line_rd_q]) begin
+        acc_q <= acc_q | (step_need & wr_ready_i);
+      end
+    end
+  end
+
+endmodule
