@@ -35,7 +35,7 @@ ci: lint test elab
 # Lint both builds
 lint: $(addprefix lint-,$(BUILDS))
 
-lint-%:
+$(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "lint: $* build"
 	$(VERILATOR_LINT) -f $(RTL_$*) -f $(MODELS_F)
 	$(SLANG) --top sph_vpu -f $(RTL_$*) -f $(MODELS_F) -f $(CHECK_F) -q
@@ -43,7 +43,7 @@ lint-%:
 # Elaborate both builds under the chip rules
 elab: $(addprefix elab-,$(BUILDS))
 
-elab-%:
+$(addprefix elab-,$(BUILDS)): elab-%:
 	@echo "elab: $* build"
 	$(ELAB_CMD) $(ELAB_MODELS_FLAG) $(shell cat $(MODELS_F)) -f $(RTL_$*)
 
@@ -92,7 +92,7 @@ synth-units: $(addprefix synth-unit-,$(SYNTH_UNITS))
 	$(PYTHON) syn/report_slack.py $(foreach unit,$(SYNTH_UNITS),$(unit):$(BUILD)/syn/$(unit)) \
 	  --out $(BUILD)/syn/units_slack.txt
 
-synth-unit-%:
+$(addprefix synth-unit-,$(SYNTH_UNITS)): synth-unit-%:
 	@echo "synth: $*, large build"
 	@mkdir -p $(BUILD)/syn/$*
 	@$(call SYNTH_RUN,$*,$(BUILD)/syn/$*,$(RTL_large))
