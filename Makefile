@@ -25,7 +25,8 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall lint/verilator.vlt --top-module
 VERILATOR_TB := $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal \
 	-Wno-lint -Wno-style --top-module sph_tb -CFLAGS -O1 -x-assign unique -x-initial unique
 
-.PHONY: all ci lint test test-header test-verilator test-sim elab clean $(addprefix lint-,$(BUILDS)) \
+.PHONY: all ci lint test test-header test-verilator test-sim elab clean \
+	$(addprefix test-verilator-,$(BUILDS)) $(addprefix test-sim-,$(BUILDS)) $(addprefix lint-,$(BUILDS)) \
 	$(addprefix elab-,$(BUILDS))
 
 all: ci
@@ -54,24 +55,24 @@ test: test-header test-verilator test-sim
 test-header:
 	$(PYTHON) dv/tests/check_regs_header.py
 
-test-verilator:
-	@set -e; for b in $(BUILDS); do \
-	  $(PYTHON) dv/run_tests.py --label verilator-$$b --list $(TESTS) --known $(KNOWN) \
-	    --seeds $(SEEDS) --jobs $(JOBS) --log-dir $(BUILD)/verilator_$$b \
-	    --build "$(VERILATOR_TB) -Mdir $(BUILD)/verilator_$$b/obj -o sim \
-	      -f $(RTL_$$b) -f $(CHECK_F) -f $(MODELS_F) -f $(TB_F) $(TB_C)" \
-	    --run "$(BUILD)/verilator_$$b/obj/sim +test={test} +seed={seed} \
-	      +verilator+rand+reset+2 +verilator+seed+{seed}"; \
-	done
+test-verilator: $(addprefix test-verilator-,$(BUILDS))
 
-test-sim:
-	@set -e; for b in $(BUILDS); do \
-	  $(PYTHON) dv/run_tests.py --label sim-$$b --list $(TESTS) --known $(KNOWN) \
-	    --seeds $(SEEDS) --jobs $(JOBS) --log-dir $(BUILD)/sim_$$b \
-	    --build "true" \
-	    --run "$(call SIM_RUN,{seed},$(BUILD)/sim_$$b/cache) -f $(RTL_$$b) -f $(CHECK_F) -f $(MODELS_F) -f $(TB_F) \
-	      $(TB_C) +test={test} +seed={seed}"; \
-	done
+test-sim: $(addprefix test-sim-,$(BUILDS))
+
+$(addprefix test-verilator-,$(BUILDS)): test-verilator-%:
+	$(PYTHON) dv/run_tests.py --label verilator-$* --list $(TESTS) --known $(KNOWN) \
+	  --seeds $(SEEDS) --jobs $(JOBS) --log-dir $(BUILD)/verilator_$* \
+	  --build "$(VERILATOR_TB) -Mdir $(BUILD)/verilator_$*/obj -o sim \
+	    -f $(RTL_$*) -f $(CHECK_F) -f $(MODELS_F) -f $(TB_F) $(TB_C)" \
+	  --run "$(BUILD)/verilator_$*/obj/sim +test={test} +seed={seed} \
+	    +verilator+rand+reset+2 +verilator+seed+{seed}"
+
+$(addprefix test-sim-,$(BUILDS)): test-sim-%:
+	$(PYTHON) dv/run_tests.py --label sim-$* --list $(TESTS) --known $(KNOWN) \
+	  --seeds $(SEEDS) --jobs $(JOBS) --log-dir $(BUILD)/sim_$* \
+	  --build "true" \
+	  --run "$(call SIM_RUN,{seed},$(BUILD)/sim_$*/cache) -f $(RTL_$*) -f $(CHECK_F) \
+	    -f $(MODELS_F) -f $(TB_F) $(TB_C) +test={test} +seed={seed}"
 
 clean:
 	rm -rf $(BUILD)
