@@ -5,3 +5,4 @@ rtl/check/sph_ctu_check.sv
 rtl/check/sph_cfg_check.sv
 rtl/check/sph_lane_group_check.sv
 rtl/check/sph_rs_bank_check.sv
+rtl/check/sph_lsq_check.sv

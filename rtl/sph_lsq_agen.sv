@@ -22,14 +22,14 @@ module sph_lsq_agen
     input vl_t       [MoqEntries-1:0]                  ent_wf_i,
 
     // Progress
-    output moq_ptr_t ag_ptr_o,
-    output logic     ag_busy_o,
-    output uop_idx_t ag_uop_o,
-    output logic     ag_fault_o,
-    output vl_t      ag_fault_elem_o,
-    output logic     ag_fault_mis_o,
-    output logic     ag_cnt_valid_o,
-    output uop_idx_t ag_cnt_uop_o,
+    output moq_ptr_t       ag_ptr_o,
+    output logic           ag_busy_o,
+    output uop_idx_t       ag_uop_o,
+    output logic           ag_fault_o,
+    output vl_t            ag_fault_elem_o,
+    output logic           ag_fault_mis_o,
+    output logic           ag_cnt_valid_o,
+    output uop_idx_t       ag_cnt_uop_o,
     output logic     [2:0] ag_cnt_beats_o,
 
     // Read requests
@@ -65,7 +65,6 @@ module sph_lsq_agen
   int elem_log;
   int shift;
   logic emit;
-  logic port_ready;
   logic [PortW-1:0] port;
   vl_t body_hi;
 
@@ -119,12 +118,15 @@ module sph_lsq_agen
   // Form the request
   always_comb begin
     logic [GroupByteW+1:0] diff;
+    logic [OfsW-1:0] half;
+    diff = '0;
+    half = '0;
+    port = '0;
     req_o = '0;
     req_o.epoch = desc.epoch;
     req_o.moq = idx;
     req_o.early = 1'b1;
     if (state_q == AgElem) begin
-      logic [OfsW-1:0] half;
       half = OfsW'(elem_q - (vl_t'(elem_uop) << elem_log)) << (desc.eew64 ? 1 : 0);
       req_o.uop = elem_uop;
       req_o.addr = {cur_q[AddrW-1:6], 6'b0};
@@ -145,8 +147,6 @@ module sph_lsq_agen
       port = (NumPorts > 1) ? PortW'(cur_q[8]) : '0;
     end
   end
-
-  assign port_ready = req_ready_i[port];
 
   always_comb begin
     req_valid_o = '0;
@@ -170,17 +170,17 @@ module sph_lsq_agen
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= AgIdle;
-      ptr_q <= '0;
-      uop_q <= '0;
-      cur_q <= '0;
-      last_q <= '0;
-      acc_q <= '0;
+      ptr_q   <= '0;
+      uop_q   <= '0;
+      cur_q   <= '0;
+      last_q  <= '0;
+      acc_q   <= '0;
       bound_q <= '0;
-      elem_q <= '0;
-      bit_q <= '0;
+      elem_q  <= '0;
+      bit_q   <= '0;
     end else if (flush_i && ((ptr_q - head_i) >= (commit_i - head_i))) begin
       state_q <= AgIdle;
-      ptr_q <= flush_tail_i;
+      ptr_q   <= flush_tail_i;
     end else begin
       unique case (state_q)
         AgIdle: begin
@@ -193,9 +193,9 @@ module sph_lsq_agen
                 state_q <= AgSetup;
               end else begin
                 bound_q <= cfg_i.win_bound - (desc.eew64 ? addr_t'(8) : addr_t'(4));
-                elem_q <= desc.vstart;
-                acc_q <= '0;
-                bit_q <= VlW[$clog2(VlW + 1)-1:0];
+                elem_q  <= desc.vstart;
+                acc_q   <= '0;
+                bit_q   <= VlW[$clog2(VlW+1)-1:0];
                 state_q <= AgScale;
               end
             end
@@ -205,14 +205,14 @@ module sph_lsq_agen
         AgSetup: begin
           if (uop_lo >= uop_hi) begin
             if ({1'b0, uop_q} + 1'b1 >= desc.nregs) begin
-              ptr_q <= ptr_q + 1'b1;
+              ptr_q   <= ptr_q + 1'b1;
               state_q <= AgIdle;
             end else begin
               uop_q <= uop_q + 1'b1;
             end
           end else begin
-            cur_q <= (desc.base + addr_t'(uop_lo)) & ~addr_t'(LineBytes - 1);
-            last_q <= (desc.base + addr_t'(uop_hi - 1'b1)) & ~addr_t'(LineBytes - 1);
+            cur_q   <= (desc.base + addr_t'(uop_lo)) & ~(addr_t'(LineBytes) - 1'b1);
+            last_q  <= (desc.base + addr_t'(uop_hi) - 1'b1) & ~(addr_t'(LineBytes) - 1'b1);
             state_q <= AgBurst;
           end
         end
@@ -222,10 +222,10 @@ module sph_lsq_agen
             cur_q <= cur_q + (addr_t'(burst_beats_m1) + 1'b1) * addr_t'(LineBytes);
             if (burst_last) begin
               if ({1'b0, uop_q} + 1'b1 >= desc.nregs) begin
-                ptr_q <= ptr_q + 1'b1;
+                ptr_q   <= ptr_q + 1'b1;
                 state_q <= AgIdle;
               end else begin
-                uop_q <= uop_q + 1'b1;
+                uop_q   <= uop_q + 1'b1;
                 state_q <= AgSetup;
               end
             end
@@ -243,17 +243,17 @@ module sph_lsq_agen
         end
 
         AgStart: begin
-          cur_q <= desc.base + acc_q;
+          cur_q   <= desc.base + acc_q;
           state_q <= AgElem;
         end
 
         AgElem: begin
           if (elem_end || elem_mis || elem_out) begin
-            ptr_q <= ptr_q + 1'b1;
+            ptr_q   <= ptr_q + 1'b1;
             state_q <= AgIdle;
           end else if (emit) begin
             elem_q <= elem_q + 1'b1;
-            cur_q <= cur_q + desc.stride[AddrW-1:0];
+            cur_q  <= cur_q + desc.stride[AddrW-1:0];
           end
         end
 

@@ -82,9 +82,7 @@ module sph_lsq_drain
   logic [AxiStrbW-1:0] asm_strb_q;
 
   int shift;
-  int elem_log;
   assign shift = info_q.eew64 ? 3 : 2;
-  assign elem_log = RegLog - shift;
 
   // Bound the byte range of the micro-op
   logic [GroupByteW-1:0] uop_lo;
@@ -132,8 +130,8 @@ module sph_lsq_drain
     hi_half = (OfsW + 1)'(line_ofs) + (OfsW + 1)'(LineWords - 1);
     if (hi_half > (OfsW + 1)'(RegHalves - 1)) hi_half = (OfsW + 1)'(RegHalves - 1);
     row_first = row_t'(lo_half >>> RowLog);
-    row_last = row_t'(hi_half >>> RowLog);
-    row_cur = started_q ? row_q : row_first;
+    row_last  = row_t'(hi_half >>> RowLog);
+    row_cur   = started_q ? row_q : row_first;
   end
 
   logic opened;
@@ -174,7 +172,7 @@ module sph_lsq_drain
       h = int'(half) % LgHalves;
       elem = ((VlW + 2)'(m_uop_q) << (RegLog - (m_eew64_q ? 3 : 2)))
           + ((VlW + 2)'(half) >> (m_eew64_q ? 1 : 0));
-      if ((half >= 0) && (half < RegHalves) && (row_t'(half >>> RowLog) == m_row_q)) begin
+      if ((half >= 0) && (half < (OfsW + 2)'(RegHalves)) && (row_t'(half >>> RowLog) == m_row_q)) begin
         merge_data[32*w+:32] = rd_data_i[lg][32*h+:32];
         if ((elem >= (VlW + 2)'(m_lo_q)) && (elem < (VlW + 2)'(m_hi_q))) begin
           merge_strb[4*w+:4] = 4'hf;
@@ -221,11 +219,11 @@ module sph_lsq_drain
       unique case (state_q)
         DrIdle: begin
           if (slot_valid_i) begin
-            slot_q <= slot_i;
-            ctx_q <= slot_ctx_i;
-            moq_q <= slot_moq_i;
-            uop_q <= slot_uop_i;
-            info_q <= info_i;
+            slot_q  <= slot_i;
+            ctx_q   <= slot_ctx_i;
+            moq_q   <= slot_moq_i;
+            uop_q   <= slot_uop_i;
+            info_q  <= info_i;
             state_q <= DrSetup;
           end
         end
@@ -234,8 +232,8 @@ module sph_lsq_drain
           if (uop_lo >= uop_hi) begin
             if (!merge_free) state_q <= DrIdle;
           end else begin
-            cur_q <= (info_q.base + addr_t'(uop_lo)) & ~addr_t'(LineBytes - 1);
-            last_q <= (info_q.base + addr_t'(uop_hi - 1'b1)) & ~addr_t'(LineBytes - 1);
+            cur_q   <= (info_q.base + addr_t'(uop_lo)) & ~(addr_t'(LineBytes) - 1'b1);
+            last_q  <= (info_q.base + addr_t'(uop_hi) - 1'b1) & ~(addr_t'(LineBytes) - 1'b1);
             state_q <= DrOpen;
           end
         end

@@ -22,24 +22,24 @@ module sph_lsq_moq
     input uop_t disp_uop_i,
 
     // Entry state for address generation
-    output moq_ptr_t                     head_o,
-    output moq_ptr_t                     tail_o,
-    output moq_ptr_t                     commit_o,
-    output moq_ptr_t                     flush_tail_o,
-    output vl_t       [MoqEntries-1:0]   ent_wf_o,
-    output mem_desc_t [MoqEntries-1:0]   ent_desc_o,
-    output logic      [MoqEntries-1:0]   ent_ready_o,
-    output logic      [MoqEntries-1:0]   ent_blocked_o,
+    output moq_ptr_t                                    head_o,
+    output moq_ptr_t                                    tail_o,
+    output moq_ptr_t                                    commit_o,
+    output moq_ptr_t                                    flush_tail_o,
+    output vl_t       [MoqEntries-1:0]                  ent_wf_o,
+    output mem_desc_t [MoqEntries-1:0]                  ent_desc_o,
+    output logic      [MoqEntries-1:0]                  ent_ready_o,
+    output logic      [MoqEntries-1:0]                  ent_blocked_o,
     output logic      [MoqEntries-1:0][UopsPerInsn-1:0] ent_disp_o,
-    input  moq_ptr_t                     ag_ptr_i,
-    input  logic                         ag_busy_i,
-    input  uop_idx_t                     ag_uop_i,
-    input  logic                         ag_fault_i,
-    input  vl_t                          ag_fault_elem_i,
-    input  logic                         ag_fault_mis_i,
-    input  logic                         ag_cnt_valid_i,
-    input  uop_idx_t                     ag_cnt_uop_i,
-    input  logic      [             2:0] ag_cnt_beats_i,
+    input  moq_ptr_t                                    ag_ptr_i,
+    input  logic                                        ag_busy_i,
+    input  uop_idx_t                                    ag_uop_i,
+    input  logic                                        ag_fault_i,
+    input  vl_t                                         ag_fault_elem_i,
+    input  logic                                        ag_fault_mis_i,
+    input  logic                                        ag_cnt_valid_i,
+    input  uop_idx_t                                    ag_cnt_uop_i,
+    input  logic      [           2:0]                  ag_cnt_beats_i,
 
     // Return crossbar
     input  moq_idx_t      [NumPorts-1:0] look_moq_i,
@@ -61,12 +61,12 @@ module sph_lsq_moq
     input  moq_idx_t [NumPorts-1:0] burst_dec_moq_i,
 
     // Reports
-    output logic                   rpt_valid_o,
-    output logic                   rpt_post_o,
-    output logic                   rpt_done_o,
-    output lsq_done_t              rpt_done_data_o,
-    output row_post_t [NumLg-1:0]  rpt_post_data_o,
-    input  logic                   rpt_grant_i
+    output logic                  rpt_valid_o,
+    output logic                  rpt_post_o,
+    output logic                  rpt_done_o,
+    output lsq_done_t             rpt_done_data_o,
+    output row_post_t [NumLg-1:0] rpt_post_data_o,
+    input  logic                  rpt_grant_i
 );
 
   localparam int N = MoqEntries;
@@ -292,9 +292,9 @@ module sph_lsq_moq
   logic wk_emit;
   logic wk_last_uop;
   int wk_log;
-  assign wk_idx = wk_q[MoqW-1:0];
+  assign wk_idx  = wk_q[MoqW-1:0];
   assign wk_desc = desc_q[wk_idx];
-  assign wk_log = epr_log(wk_desc.eew64);
+  assign wk_log  = epr_log(wk_desc.eew64);
 
   always_comb begin
     logic [VlW:0] uop_lo;
@@ -304,8 +304,8 @@ module sph_lsq_moq
     uop_hi = ((VlW + 1)'(wk_uop_q) + 1'b1) << wk_log;
     wk_live = ((VlW + 1)'(wk_desc.vl) > uop_lo) && ((VlW + 1)'(wk_desc.vstart) < uop_hi);
     wk_last_uop = ({1'b0, wk_uop_q} + 1'b1) >= wk_desc.nregs;
-    wk_agen_past = (ring_dist(ag_ptr_i, head_q) > ring_dist(wk_q, head_q))
-        || ((ag_ptr_i == wk_q) && ag_busy_i && (ag_uop_i > wk_uop_q));
+    wk_agen_past = (ring_dist(ag_ptr_i, head_q) > ring_dist(wk_q, head_q)) ||
+        ((ag_ptr_i == wk_q) && ag_busy_i && (ag_uop_i > wk_uop_q));
     fe = (bus_fault_q[wk_idx] < wf_q[wk_idx]) ? bus_fault_q[wk_idx] : wf_q[wk_idx];
     wk_fault_elem = fe;
     wk_fault = (fe < wk_desc.vl) && ((VlW + 1)'(fe) >= uop_lo) && ((VlW + 1)'(fe) < uop_hi);
@@ -364,11 +364,11 @@ module sph_lsq_moq
       rpt_done_data_o.fault_elem = '0;
     end else if (wk_state_q == WkUop && wk_live && wk_desc.store) begin
       rpt_valid_o = wk_uop_ready;
-      rpt_done_o = 1'b1;
+      rpt_done_o  = 1'b1;
     end else if (wk_state_q == WkPost) begin
       rpt_valid_o = 1'b1;
-      rpt_post_o = 1'b1;
-      rpt_done_o = (wk_row_q == row_t'(RowsPerReg - 1));
+      rpt_post_o  = 1'b1;
+      rpt_done_o  = (wk_row_q == row_t'(RowsPerReg - 1));
     end
   end
 
@@ -457,8 +457,8 @@ module sph_lsq_moq
       // Record dispatch
       if (disp_valid_i) begin
         disp_q[disp_uop_i.moq][disp_uop_i.uop_idx] <= 1'b1;
-        rob_q[disp_uop_i.moq][disp_uop_i.uop_idx] <= disp_uop_i.rob;
-        vd_q[disp_uop_i.moq][disp_uop_i.uop_idx] <= disp_uop_i.vd;
+        rob_q[disp_uop_i.moq][disp_uop_i.uop_idx]  <= disp_uop_i.rob;
+        vd_q[disp_uop_i.moq][disp_uop_i.uop_idx]   <= disp_uop_i.vd;
       end
 
       // Count lines per micro-op
@@ -528,13 +528,13 @@ module sph_lsq_moq
   // Advance the pointers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q <= '0;
-      tail_q <= '0;
+      head_q   <= '0;
+      tail_q   <= '0;
       commit_q <= '0;
     end else begin
       if (head_free) head_q <= head_q + 1'b1;
       if (flush_i) begin
-        tail_q <= flush_tail;
+        tail_q   <= flush_tail;
         commit_q <= flush_tail;
       end else begin
         if (alloc) tail_q <= tail_q + 1'b1;
@@ -564,7 +564,7 @@ module sph_lsq_moq
             if (wk_desc.mode == MemFence) begin
               if (wk_emit) wk_q <= wk_q + 1'b1;
             end else begin
-              wk_uop_q <= '0;
+              wk_uop_q   <= '0;
               wk_state_q <= WkUop;
             end
           end
@@ -578,7 +578,7 @@ module sph_lsq_moq
               wk_uop_q <= wk_uop_q + 1'b1;
             end
           end else if (!wk_desc.store && wk_uop_ready) begin
-            wk_row_q <= '0;
+            wk_row_q   <= '0;
             wk_state_q <= WkPost;
           end
         end
@@ -590,7 +590,7 @@ module sph_lsq_moq
                 wk_q <= wk_q + 1'b1;
                 wk_state_q <= WkIdle;
               end else begin
-                wk_uop_q <= wk_uop_q + 1'b1;
+                wk_uop_q   <= wk_uop_q + 1'b1;
                 wk_state_q <= WkUop;
               end
             end

@@ -62,9 +62,9 @@ package sph_lsq_pkg;
   // Store window state seen by the drain
   typedef struct packed {
     addr_t base;
-    logic eew64;
-    vl_t elem_lo;
-    vl_t elem_hi;
+    logic  eew64;
+    vl_t   elem_lo;
+    vl_t   elem_hi;
   } st_info_t;
 
   // Drained store line, drain to write port

@@ -73,7 +73,6 @@ module sph_lsq_rdport
   logic [ArIdW-1:0] free_wr_q;
   logic [RdTrkCntW-1:0] free_count_q;
   logic [NumCtx-1:0][RdTrkCntW-1:0] held_q;
-  ctx_t [T-1:0] trk_ctx_q;
   epoch_t [T-1:0] trk_epoch_q;
   moq_idx_t [T-1:0] trk_moq_q;
   uop_idx_t [T-1:0] trk_uop_q;
@@ -112,7 +111,7 @@ module sph_lsq_rdport
   // Queue requests per context
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      req_ready_o[c] = rst_ni && (rq_count_q[c] < ReqFifoDepth);
+      req_ready_o[c] = rst_ni && (int'(rq_count_q[c]) < ReqFifoDepth);
       rq_head[c] = rq_q[c][rq_rd_q[c]];
     end
   end
@@ -351,7 +350,7 @@ module sph_lsq_rdport
         word = rel[3:0];
         elem = elem_base + ((VlW + 2)'(half) >> (head_meta.eew64 ? 1 : 0));
         wr_o[g].data[32*h+:32] = head_data[32*word+:32];
-        wr_o[g].half_en[h] = (rel >= 0) && (rel < LineWords) && !head_meta.err
+        wr_o[g].half_en[h] = (rel >= 0) && (rel < (OfsW + 2)'(LineWords)) && !head_meta.err
             && (elem >= (VlW + 2)'(head_meta.elem_lo)) && (elem < (VlW + 2)'(head_meta.elem_hi));
       end
       step_need[g]  = line_valid_q[line_rd_q] && (wr_o[g].half_en != '0) && !acc_q[g];
@@ -453,7 +452,6 @@ module sph_lsq_rdport
   // Tracker state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      trk_ctx_q <= '0;
       trk_epoch_q <= '0;
       trk_moq_q <= '0;
       trk_uop_q <= '0;
@@ -468,7 +466,6 @@ module sph_lsq_rdport
       if (ar_take) begin
         for (int i = 0; i < 4; i++) begin
           if (2'(i) <= ar_req_sel.beats_m1) begin
-            trk_ctx_q[new_trk[i]] <= ctx_t'(ar_grant_idx);
             trk_epoch_q[new_trk[i]] <= ar_req_sel.epoch;
             trk_moq_q[new_trk[i]] <= ar_req_sel.moq;
             trk_uop_q[new_trk[i]] <= ar_req_sel.uop;

@@ -26,17 +26,17 @@ module sph_lsq_sdb
     output logic     [NumCtx-1:0] look_ready_o,
 
     // Drain
-    output logic                    drain_valid_o,
-    output sdb_idx_t                drain_slot_o,
-    output ctx_t                    drain_ctx_o,
-    output moq_idx_t                drain_moq_o,
-    output uop_idx_t                drain_uop_o,
-    input  logic                    drain_take_i,
-    input  logic                    drain_free_i,
-    input  sdb_idx_t                drain_free_slot_i,
-    input  logic     [NumLg-1:0]    rd_en_i,
-    input  sdb_idx_t                rd_slot_i,
-    input  row_t     [NumLg-1:0]    rd_row_i,
+    output logic                     drain_valid_o,
+    output sdb_idx_t                 drain_slot_o,
+    output ctx_t                     drain_ctx_o,
+    output moq_idx_t                 drain_moq_o,
+    output uop_idx_t                 drain_uop_o,
+    input  logic                     drain_take_i,
+    input  logic                     drain_free_i,
+    input  sdb_idx_t                 drain_free_slot_i,
+    input  logic         [NumLg-1:0] rd_en_i,
+    input  sdb_idx_t                 rd_slot_i,
+    input  row_t         [NumLg-1:0] rd_row_i,
     output lg_row_data_t [NumLg-1:0] rd_data_o
 );
 
@@ -78,7 +78,8 @@ module sph_lsq_sdb
     unused_total = '0;
     for (int c = 0; c < NumCtx; c++) begin
       held[c] = '0;
-      for (int s = 0; s < S; s++) held[c] = held[c] + (SdbCntW + 1)'(valid_q[s] && ctx_q[s] == ctx_t'(c));
+      for (int s = 0; s < S; s++)
+      held[c] = held[c] + (SdbCntW + 1)'(valid_q[s] && ctx_q[s] == ctx_t'(c));
       unused_min[c] = '0;
       if (cfg_i[c].enable && ((SdbCntW + 1)'(cfg_i[c].sdb_min) > held[c])) begin
         unused_min[c] = (SdbCntW + 1)'(cfg_i[c].sdb_min) - held[c];
@@ -98,7 +99,7 @@ module sph_lsq_sdb
   end
 
   // Match transfer rows and commits to slots
-  logic [NumLg-1:0][S-1:0] xfer_hit;
+  logic [ NumLg-1:0][S-1:0] xfer_hit;
   logic [NumCtx-1:0][S-1:0] commit_hit;
   always_comb begin
     for (int g = 0; g < NumLg; g++) begin
@@ -131,7 +132,7 @@ module sph_lsq_sdb
   end
 
   // Offer committed slots to the drain in commit order
-  logic [NumCtx-1:0] cq_valid;
+  logic [ NumCtx-1:0] cq_valid;
   logic [CtxIdxW-1:0] pick_q;
   logic [CtxIdxW-1:0] pick;
   always_comb begin
@@ -143,10 +144,10 @@ module sph_lsq_sdb
       if (cq_valid[c]) pick = CtxIdxW'(c);
     end
     drain_valid_o = cq_valid[pick];
-    drain_slot_o = cq_q[pick][cq_rd_q[pick][SdbW-1:0]];
-    drain_ctx_o = ctx_t'(pick);
-    drain_moq_o = moq_q[drain_slot_o];
-    drain_uop_o = uop_q[drain_slot_o];
+    drain_slot_o  = cq_q[pick][cq_rd_q[pick][SdbW-1:0]];
+    drain_ctx_o   = ctx_t'(pick);
+    drain_moq_o   = moq_q[drain_slot_o];
+    drain_uop_o   = uop_q[drain_slot_o];
   end
 
   // Slot state
@@ -214,7 +215,7 @@ module sph_lsq_sdb
     logic wr_en;
     sdb_idx_t wr_slot;
     always_comb begin
-      wr_en = |xfer_hit[g];
+      wr_en   = |xfer_hit[g];
       wr_slot = '0;
       for (int s = 0; s < S; s++) begin
         if (xfer_hit[g][s]) wr_slot = sdb_idx_t'(s);

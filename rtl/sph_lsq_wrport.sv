@@ -68,7 +68,7 @@ module sph_lsq_wrport
     logic [WrTrkCntW+2:0] own_unused;
     logic [WrTrkCntW+2:0] limit;
     unused_total = '0;
-    own_unused = '0;
+    own_unused   = '0;
     for (int c = 0; c < NumCtx; c++) begin
       logic [WrTrkCntW+2:0] unused;
       unused = '0;
@@ -173,9 +173,9 @@ module sph_lsq_wrport
         free_rd_q <= free_rd_q + 1'b1;
         count = count - 1'b1;
         trk_valid_q[open_trk] <= 1'b1;
-        trk_ctx_q[open_trk] <= open_i.ctx;
-        trk_moq_q[open_trk] <= open_i.moq;
-        trk_addr_q[open_trk] <= open_i.addr;
+        trk_ctx_q[open_trk]   <= open_i.ctx;
+        trk_moq_q[open_trk]   <= open_i.moq;
+        trk_addr_q[open_trk]  <= open_i.addr;
       end
       if (done_o.valid) begin
         free_q[free_wr_q] <= b_i.id;

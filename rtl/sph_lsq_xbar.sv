@@ -19,13 +19,12 @@ module sph_lsq_xbar
 
   // Pick a port per lane group and hold it until the write is taken
   always_comb begin
+    port_ready_o = '0;
     for (int g = 0; g < NumLg; g++) begin
       sel[g] = sel_q[g];
-      if (!hold_q[g]) begin
-        for (int k = NumPorts; k >= 1; k--) begin
-          int p;
-          p = (int'(sel_q[g]) + k) % NumPorts;
-          if (port_wr_i[p][g].valid) sel[g] = PortW'(p);
+      for (int k = NumPorts; k >= 1; k--) begin
+        if (!hold_q[g] && port_wr_i[(int'(sel_q[g])+k)%NumPorts][g].valid) begin
+          sel[g] = PortW'((int'(sel_q[g]) + k) % NumPorts);
         end
       end
       lg_wr_o[g] = port_wr_i[sel[g]][g];

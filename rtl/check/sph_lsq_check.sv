@@ -1,0 +1,178 @@
+// Load-store queue checker
+
+module sph_lsq_check
+  import sph_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input epoch_t    [NumCtx-1:0] ctu_all_epoch_i,
+    input logic                   issue_lsq_valid_i,
+    input uop_t                   issue_all_uop_i,
+    input lsq_done_t              lsq_ctu_done_o,
+    input row_post_t [ NumLg-1:0] lsq_rs_post_o,
+    input vrf_wr_t   [ NumLg-1:0] lsq_lg_wr_o,
+    input logic      [ NumLg-1:0] lg_lsq_wr_ready_i,
+
+    input logic    [NumPorts-1:0] lsq_mem_ar_valid_o,
+    input axi_ar_t [NumPorts-1:0] lsq_mem_ar_o,
+    input logic    [NumPorts-1:0] mem_lsq_ar_ready_i,
+    input logic    [NumPorts-1:0] mem_lsq_r_valid_i,
+    input axi_r_t  [NumPorts-1:0] mem_lsq_r_i,
+    input logic    [NumPorts-1:0] lsq_mem_aw_valid_o,
+    input axi_aw_t [NumPorts-1:0] lsq_mem_aw_o,
+    input logic    [NumPorts-1:0] mem_lsq_aw_ready_i,
+    input logic    [NumPorts-1:0] lsq_mem_w_valid_o,
+    input axi_w_t  [NumPorts-1:0] lsq_mem_w_o,
+    input logic    [NumPorts-1:0] mem_lsq_w_ready_i,
+    input logic    [NumPorts-1:0] mem_lsq_b_valid_i,
+    input axi_b_t  [NumPorts-1:0] mem_lsq_b_i,
+
+    input logic [NumPorts-1:0] open_valid,
+    input logic [NumPorts-1:0] open_ready,
+    input ctx_t                open_ctx,
+    input logic [NumPorts-1:0] line_valid,
+    input ctx_t                line_ctx
+);
+
+  // Track IDs in flight and the context of each staged write burst
+  logic [NumPorts-1:0][NumRdTrk-1:0] rd_busy_q;
+  logic [NumPorts-1:0][NumWrTrk-1:0] wr_busy_q;
+  ctx_t [NumPorts-1:0] stage_ctx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_busy_q   <= '0;
+      wr_busy_q   <= '0;
+      stage_ctx_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (mem_lsq_r_valid_i[p] && mem_lsq_r_i[p].last) rd_busy_q[p][mem_lsq_r_i[p].id] <= 1'b0;
+        if (lsq_mem_ar_valid_o[p] && mem_lsq_ar_ready_i[p])
+          rd_busy_q[p][lsq_mem_ar_o[p].id] <= 1'b1;
+        if (mem_lsq_b_valid_i[p]) wr_busy_q[p][mem_lsq_b_i[p].id] <= 1'b0;
+        if (lsq_mem_aw_valid_o[p] && mem_lsq_aw_ready_i[p])
+          wr_busy_q[p][lsq_mem_aw_o[p].id] <= 1'b1;
+        if (open_valid[p] && open_ready[p]) stage_ctx_q[p] <= open_ctx;
+      end
+    end
+  end
+
+  // Record posts per load micro-op, row and lane group
+  logic [NumCtx-1:0][RobEntries-1:0] is_load_q;
+  logic [NumCtx-1:0][RobEntries-1:0][RowsPerReg-1:0][NumLg-1:0] posted_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      is_load_q <= '0;
+      posted_q  <= '0;
+    end else begin
+      for (int g = 0; g < NumLg; g++) begin
+        if (lsq_rs_post_o[g].valid) begin
+          posted_q[lsq_rs_post_o[g].ctx][lsq_rs_post_o[g].rob][lsq_rs_post_o[g].row][g] <= 1'b1;
+        end
+      end
+      if (issue_lsq_valid_i) begin
+        is_load_q[issue_all_uop_i.ctx][issue_all_uop_i.rob] <= (issue_all_uop_i.op == OpLoad);
+        posted_q[issue_all_uop_i.ctx][issue_all_uop_i.rob]  <= '0;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_port
+    // Hold AXI requests until they are taken
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lsq_mem_ar_valid_o[p] && !mem_lsq_ar_ready_i[p] |=>
+        lsq_mem_ar_valid_o[p] && $stable(
+        lsq_mem_ar_o[p]
+    ));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lsq_mem_aw_valid_o[p] && !mem_lsq_aw_ready_i[p] |=>
+        lsq_mem_aw_valid_o[p] && $stable(
+        lsq_mem_aw_o[p]
+    ));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lsq_mem_w_valid_o[p] && !mem_lsq_w_ready_i[p] |=>
+        lsq_mem_w_valid_o[p] && $stable(
+        lsq_mem_w_o[p]
+    ));
+
+    // Keep IDs unique while in flight
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lsq_mem_ar_valid_o[p] && mem_lsq_ar_ready_i[p] |-> !rd_busy_q[p][lsq_mem_ar_o[p].id]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lsq_mem_aw_valid_o[p] && mem_lsq_aw_ready_i[p] |-> !wr_busy_q[p][lsq_mem_aw_o[p].id]);
+
+    // Stay inside one chunk with full-line beats
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lsq_mem_ar_valid_o[p] |-> (lsq_mem_ar_o[p].addr[5:0] == '0) && (lsq_mem_ar_o[p].size == 3'd6)
+        && ({1'b0, lsq_mem_ar_o[p].addr[7:6]} + lsq_mem_ar_o[p].len[2:0] <= 3'd3)
+        && (lsq_mem_ar_o[p].len[7:3] == '0));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lsq_mem_aw_valid_o[p] |-> (lsq_mem_aw_o[p].addr[5:0] == '0) && (lsq_mem_aw_o[p].size == 3'd6)
+        && ({1'b0, lsq_mem_aw_o[p].addr[7:6]} + lsq_mem_aw_o[p].len[2:0] <= 3'd3)
+        && (lsq_mem_aw_o[p].len[7:3] == '0));
+    if (NumPorts > 1) begin : gen_interleave
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          lsq_mem_ar_valid_o[p] |-> lsq_mem_ar_o[p].addr[8] == p[0]);
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          lsq_mem_aw_valid_o[p] |-> lsq_mem_aw_o[p].addr[8] == p[0]);
+    end
+
+    // Fill a write burst from one context only
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        line_valid[p] |-> line_ctx == stage_ctx_q[p]);
+  end
+
+  for (genvar g = 0; g < NumLg; g++) begin : gen_lg
+    // Hold row writes until they are taken
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lsq_lg_wr_o[g].valid && !lg_lsq_wr_ready_i[g] |=>
+        lsq_lg_wr_o[g].valid && $stable(
+        lsq_lg_wr_o[g]
+    ));
+
+    // Post each row of a load once
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lsq_rs_post_o[g].valid && (lsq_rs_post_o[g].epoch == ctu_all_epoch_i[lsq_rs_post_o[g].ctx]) |->
+        !posted_q[lsq_rs_post_o[g].ctx][lsq_rs_post_o[g].rob][lsq_rs_post_o[g].row][g]);
+
+    // Post every row before the load is reported
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lsq_ctu_done_o.valid && is_load_q[lsq_ctu_done_o.ctx][lsq_ctu_done_o.rob]
+        && (lsq_ctu_done_o.epoch == ctu_all_epoch_i[lsq_ctu_done_o.ctx]) |->
+        lsq_rs_post_o[g].valid && (lsq_rs_post_o[g].row == row_t'(RowsPerReg - 1))
+        && (&posted_q[lsq_ctu_done_o.ctx][lsq_ctu_done_o.rob][RowsPerReg-2:0]));
+  end
+
+endmodule
+
+bind sph_lsq sph_lsq_check u_sph_lsq_check (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .ctu_all_epoch_i   (ctu_all_epoch_i),
+    .issue_lsq_valid_i (issue_lsq_valid_i),
+    .issue_all_uop_i   (issue_all_uop_i),
+    .lsq_ctu_done_o    (lsq_ctu_done_o),
+    .lsq_rs_post_o     (lsq_rs_post_o),
+    .lsq_lg_wr_o       (lsq_lg_wr_o),
+    .lg_lsq_wr_ready_i (lg_lsq_wr_ready_i),
+    .lsq_mem_ar_valid_o(lsq_mem_ar_valid_o),
+    .lsq_mem_ar_o      (lsq_mem_ar_o),
+    .mem_lsq_ar_ready_i(mem_lsq_ar_ready_i),
+    .mem_lsq_r_valid_i (mem_lsq_r_valid_i),
+    .mem_lsq_r_i       (mem_lsq_r_i),
+    .lsq_mem_aw_valid_o(lsq_mem_aw_valid_o),
+    .lsq_mem_aw_o      (lsq_mem_aw_o),
+    .mem_lsq_aw_ready_i(mem_lsq_aw_ready_i),
+    .lsq_mem_w_valid_o (lsq_mem_w_valid_o),
+    .lsq_mem_w_o       (lsq_mem_w_o),
+    .mem_lsq_w_ready_i (mem_lsq_w_ready_i),
+    .mem_lsq_b_valid_i (mem_lsq_b_valid_i),
+    .mem_lsq_b_i       (mem_lsq_b_i),
+    .open_valid        (open_valid),
+    .open_ready        (open_ready),
+    .open_ctx          (open_burst.ctx),
+    .line_valid        (line_valid),
+    .line_ctx          (u_drain.m_ctx_q)
+);
