@@ -20,12 +20,13 @@ TB_F := dv/tb.f
 TB_C := dv/model/sph_ref_fp.c
 
 VERILATOR ?= verilator
+VERILATOR_COVERAGE ?= verilator_coverage
 SLANG ?= slang
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall lint/verilator.vlt --top-module sph_vpu
 VERILATOR_TB := $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal \
 	-Wno-lint -Wno-style --top-module sph_tb -CFLAGS -O1 -x-assign unique -x-initial unique
 
-.PHONY: all ci lint test test-header test-verilator test-sim elab clean \
+.PHONY: all ci lint test test-header test-verilator test-sim elab coverage clean \
 	$(addprefix test-verilator-,$(BUILDS)) $(addprefix test-sim-,$(BUILDS)) $(addprefix lint-,$(BUILDS)) \
 	$(addprefix elab-,$(BUILDS))
 
@@ -73,6 +74,20 @@ $(addprefix test-sim-,$(BUILDS)): test-sim-%:
 	  --build "true" \
 	  --run "$(call SIM_RUN,{seed},$(BUILD)/sim_$*/cache) -f $(RTL_$*) -f $(CHECK_F) \
 	    -f $(MODELS_F) -f $(TB_F) $(TB_C) +test={test} +seed={seed}"
+
+# Line and branch coverage of the RTL over the whole list, large build
+coverage:
+	$(PYTHON) dv/run_tests.py --label coverage-large --list $(TESTS) --known $(KNOWN) \
+	  --seeds $(SEEDS) --jobs $(JOBS) --log-dir $(BUILD)/coverage_large \
+	  --build "rm -f $(BUILD)/coverage_large/*.dat; $(VERILATOR_TB) --coverage-line --coverage-user \
+	    -Mdir $(BUILD)/coverage_large/obj -o sim \
+	    -f $(RTL_large) -f $(CHECK_F) -f $(MODELS_F) -f $(TB_F) $(TB_C)" \
+	  --run "$(BUILD)/coverage_large/obj/sim +test={test} +seed={seed} \
+	    +verilator+rand+reset+2 +verilator+seed+{seed} \
+	    +verilator+coverage+file+$(BUILD)/coverage_large/{test}.{seed}.dat"
+	$(VERILATOR_COVERAGE) --write-info $(BUILD)/coverage_large/merged.info \
+	  $(BUILD)/coverage_large/*.dat
+	$(PYTHON) dv/coverage_report.py $(BUILD)/coverage_large/merged.info
 
 clean:
 	rm -rf $(BUILD)
