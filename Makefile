@@ -26,7 +26,7 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall lint/verilator.vlt --top-module
 VERILATOR_TB := $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal \
 	-Wno-lint -Wno-style --top-module sph_tb -CFLAGS -O1 -x-assign unique -x-initial unique
 
-.PHONY: all ci lint test test-header test-verilator test-sim elab coverage clean \
+.PHONY: all ci lint lint-format test test-header test-verilator test-sim elab coverage clean \
 	$(addprefix test-verilator-,$(BUILDS)) $(addprefix test-sim-,$(BUILDS)) $(addprefix lint-,$(BUILDS)) \
 	$(addprefix elab-,$(BUILDS))
 
@@ -34,8 +34,17 @@ all: ci
 
 ci: lint test elab
 
-# Lint both builds
-lint: $(addprefix lint-,$(BUILDS))
+# Lint both builds and check the formatting
+SV_FILES := $(wildcard rtl/*.sv rtl/check/*.sv rtl/models/*.sv dv/tb/*.sv dv/tests/*.sv dv/model/*.sv)
+VERIBLE_FORMAT ?= verible-verilog-format
+
+lint: $(addprefix lint-,$(BUILDS)) lint-format
+
+lint-format:
+	@echo "lint: formatting of $(words $(SV_FILES)) files"
+	@fail=0; for f in $(SV_FILES); do \
+	  $(VERIBLE_FORMAT) --verify $$f > /dev/null 2>&1 || { echo "not formatted: $$f"; fail=1; }; \
+	done; exit $$fail
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "lint: $* build"

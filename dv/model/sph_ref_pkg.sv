@@ -189,12 +189,12 @@ package sph_ref_pkg;
     // Read errors, one 64-byte line each, as the memory model injects them
     function void add_read_error(longint unsigned lo, longint unsigned hi, bit [1:0] resp);
       for (longint unsigned line = lo & ~64'(LineBytes - 1); line < hi; line += LineBytes)
-        read_error_lines[line] = resp;
+      read_error_lines[line] = resp;
     endfunction
 
     function void remove_read_error(longint unsigned lo, longint unsigned hi);
       for (longint unsigned line = lo & ~64'(LineBytes - 1); line < hi; line += LineBytes)
-        read_error_lines.delete(line);
+      read_error_lines.delete(line);
     endfunction
 
     function void clear_read_errors();

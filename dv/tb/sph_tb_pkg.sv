@@ -594,8 +594,7 @@ package sph_tb_pkg;
                          "APB: write of 0x%08h to 0x%03h gave pslverr %0b", data, addr, err));
     endtask
 
-    task read(bit [11:0] addr, output bit [31:0] data, input bit expect_err = 0,
-              input bit now = 0);
+    task read(bit [11:0] addr, output bit [31:0] data, input bit expect_err = 0, input bit now = 0);
       bit err;
       access (0, addr, 32'h0, 4'h0, data, err, now);
       if (err !== expect_err)

@@ -33,14 +33,7 @@ package sph_tests_pkg;
     endfunction
 
     function void add_forms(int sew, int lmul, longint unsigned base);
-      bit [5:0] int_ops[6] = '{
-          F6Add,
-          F6Sub,
-          F6Rsub,
-          F6And,
-          F6Or,
-          F6Xor
-      };
+      bit [5:0] int_ops[6] = '{F6Add, F6Sub, F6Rsub, F6And, F6Or, F6Xor};
       longint unsigned bytes = group_bytes(lmul);
       longint unsigned out = base + 2 * bytes;
       int vd = 2 * lmul;
@@ -528,9 +521,9 @@ package sph_tests_pkg;
     endfunction
 
     // Element whose bytes first fall in a line, walking up from element 0
-    static function longint unsigned first_elem_on_line(longint unsigned start, longint signed stride,
-                                                        longint unsigned count,
-                                                        longint unsigned line);
+    static function longint unsigned first_elem_on_line(
+        longint unsigned start, longint signed stride, longint unsigned count,
+        longint unsigned line);
       for (longint unsigned i = 0; i < count; i++) begin
         longint unsigned addr = start + i * stride;
         if (addr >= line && addr < line + LineBytes) return i;
@@ -699,8 +692,8 @@ package sph_tests_pkg;
         @(posedge vif.clk);
         waited++;
         if (waited > 30000)
-          sph_tb_log::fail($sformatf("reads, writes and offers never open at once: %s",
-                                     outstanding()));
+          sph_tb_log::fail($sformatf(
+                           "reads, writes and offers never open at once: %s", outstanding()));
       end
       sph_tb_log::info($sformatf("traffic open: %s", outstanding()));
     endtask
@@ -822,8 +815,8 @@ package sph_tests_pkg;
       while (!cores[0].done()) @(posedge vif.clk);
       sph_tb_log::info("context 0 has completed, context 1 still waits");
       if (cores[1].accepted != 0)
-        sph_tb_log::fail($sformatf("%0d instructions accepted on disabled context 1",
-                                   cores[1].accepted));
+        sph_tb_log::fail($sformatf(
+                         "%0d instructions accepted on disabled context 1", cores[1].accepted));
       apb.check(ctx_reg(1, 12'h30), 32'h0);
       apb.check(ctx_reg(1, 12'h38), 32'h0);
 
@@ -898,8 +891,8 @@ package sph_tests_pkg;
       bit [31:0] data;
       apb.read(ctx_reg(ctx, r.offset), data);
       if (data !== expected)
-        sph_tb_log::fail($sformatf("context %0d %s reads 0x%08h, expected 0x%08h", ctx, r.name,
-                                   data, expected));
+        sph_tb_log::fail(
+            $sformatf("context %0d %s reads 0x%08h, expected 0x%08h", ctx, r.name, data, expected));
     endtask
 
     // Reset values of the build in use
@@ -913,7 +906,7 @@ package sph_tests_pkg;
 
     // Read-only registers ignore writes without an error
     task check_read_only();
-      bit [11:0] globals[3] = '{12'h000, 12'h004, 12'h008};
+      bit [11:0] globals [3] = '{12'h000, 12'h004, 12'h008};
       bit [31:0] previous[3];
       foreach (globals[i]) apb.read(globals[i], previous[i]);
       foreach (globals[i]) apb.write(globals[i], $urandom());
@@ -940,7 +933,7 @@ package sph_tests_pkg;
       check_reg(ctx, r, read_value(r, stored));
       for (int n = 0; n < 8; n++) begin
         bit [31:0] data = $urandom();
-        bit [3:0] strb = 4'($urandom_range(15, 1));
+        bit [ 3:0] strb = 4'($urandom_range(15, 1));
         apb.write(addr, data, 0, strb);
         stored = (stored & ~strobe_mask(strb)) | (data & strobe_mask(strb));
         check_reg(ctx, r, read_value(r, stored));
@@ -996,9 +989,9 @@ package sph_tests_pkg;
         int other = resets[i][7:0];
         bit [31:0] over = resets[i];
         bit [31:0] full = resets[i];
-        over[7:0] = 8'(totals[i] - other + 1);
+        over[7:0]  = 8'(totals[i] - other + 1);
         over[12:8] = 5'h1;
-        full[7:0] = 8'(totals[i] - other);
+        full[7:0]  = 8'(totals[i] - other);
         write_refused(0, offsets[i], over, resets[i]);
         apb.write(ctx_reg(0, offsets[i]), full);
         apb.check(ctx_reg(0, offsets[i]), full);
@@ -1070,14 +1063,16 @@ package sph_tests_pkg;
     // The shadow instructions must have been taken before the trap for the resume to line up
     function void check_no_offer(int ctx, int index);
       if (cores[ctx].valid)
-        sph_tb_log::fail($sformatf(
-                         "context %0d: #%0d still offered when #%0d trapped", ctx, cores[ctx].next,
-                         index));
+        sph_tb_log::fail(
+            $sformatf(
+            "context %0d: #%0d still offered when #%0d trapped", ctx, cores[ctx].next, index));
     endfunction
 
     task wait_held(longint unsigned line, bit write, int limit, output bit seen);
       int waited = 0;
-      while (held(line, write) == 0 && waited < limit) begin
+      while (held(
+          line, write
+      ) == 0 && waited < limit) begin
         @(posedge vif.clk);
         waited++;
       end
@@ -1152,8 +1147,8 @@ package sph_tests_pkg;
       if (first_trap < 0) begin
         first_trap = index;
         early_held = held(line_a, 0) > 0;
-        sph_tb_log::info($sformatf("first flush at #%0d, %0d read of A held", index,
-                                   held(line_a, 0)));
+        sph_tb_log::info($sformatf("first flush at #%0d, %0d read of A held", index, held(line_a, 0)
+                         ));
         resume = cores[ctx].valid ? index + 1 : index + 2;
         return;
       end
@@ -1187,8 +1182,8 @@ package sph_tests_pkg;
 
     virtual function void build();
       longint unsigned base = ctx_base(0);
-      line_a = base + 64'h1000;
-      line_c = base + 64'h4000;
+      line_a   = base + 64'h1000;
+      line_c   = base + 64'h4000;
       line_out = base + 64'h3000;
       use_ctx(0, base, base + WinSize);
       cores[0].min_shadow = 1;
@@ -1234,23 +1229,27 @@ package sph_tests_pkg;
       if (res.cause != CauseIllegal || index != trap_index)
         sph_tb_log::fail($sformatf("unexpected trap of #%0d with cause %0d", index, res.cause));
       held_at_flush = held(line_a, 1);
-      sph_tb_log::info($sformatf("flush at #%0d, %0d write of A waiting for B", index,
-                                 held_at_flush));
+      sph_tb_log::info($sformatf("flush at #%0d, %0d write of A waiting for B", index, held_at_flush
+                       ));
       resume = index + 1;
     endtask
 
     virtual task final_checks();
-      sph_tb_axi_port port_a = ports[port_of(line_a)];
-      sph_tb_axi_port port_out = ports[port_of(line_out)];
+      sph_tb_axi_port  port_a = ports[port_of(line_a)];
+      sph_tb_axi_port  port_out = ports[port_of(line_out)];
       longint unsigned trap_at = cores[0].resp_cycle[trap_index];
       longint unsigned fence_at = cores[0].resp_cycle[fence_index];
       if (cores[0].traps != 1)
         sph_tb_log::fail($sformatf("%0d traps seen, expected 1", cores[0].traps));
       if (!port_a.b_cycle.exists(line_a) || !port_out.b_cycle.exists(line_out))
         sph_tb_log::fail("no B response for the store to A or to the output line");
-      sph_tb_log::info($sformatf("trap at %0d, B of A at %0d, B of output at %0d, fence at %0d",
-                                 trap_at, port_a.b_cycle[line_a], port_out.b_cycle[line_out],
-                                 fence_at));
+      sph_tb_log::info($sformatf(
+                       "trap at %0d, B of A at %0d, B of output at %0d, fence at %0d",
+                       trap_at,
+                       port_a.b_cycle[line_a],
+                       port_out.b_cycle[line_out],
+                       fence_at
+                       ));
       if (held_at_flush == 0)
         sph_tb_log::fail("the store to A was not waiting for B at the flush, case not exercised");
       if (fence_at <= port_a.b_cycle[line_a] || fence_at <= port_out.b_cycle[line_out])
@@ -1260,8 +1259,8 @@ package sph_tests_pkg;
 
   // A load faulting at element 100 with a younger vsetvli already decoded
   class sph_test_fault_younger_vset extends sph_test_holds;
-    int fault_elem = 100;
-    int trap_index = 5;
+    int fault_elem   = 100;
+    int trap_index   = 5;
     int resume_index = 8;
 
     function new(string name, virtual sph_tb_if vif);
@@ -1306,8 +1305,9 @@ package sph_tests_pkg;
       if (res.cause != CauseLoadAccess || index != trap_index)
         sph_tb_log::fail($sformatf("unexpected trap of #%0d with cause %0d", index, res.cause));
       check_no_offer(ctx, index);
-      sph_tb_log::info($sformatf("context %0d: #%0d faulted at element %0d, window widened", ctx,
-                                 index, res.vstart));
+      sph_tb_log::info(
+          $sformatf(
+          "context %0d: #%0d faulted at element %0d, window widened", ctx, index, res.vstart));
       move_window(ctx, win_base[ctx], ctx_base(ctx) + WinSize);
       resume = resume_index;
     endtask
@@ -1352,26 +1352,32 @@ package sph_tests_pkg;
         add(c, rvv::vse(64, 24, 12), base + 64'h1_8000);
         add_main_path(c, 32, 2, vlmax(32, 2) - 3, base + 64'h3_0000);
         add_dump(c, base + WinSize - dump_bytes());
-        sph_tb_log::info($sformatf("context %0d faults at element %0d after %0d passes", c,
-                                   fault_elem[c], c));
+        sph_tb_log::info(
+            $sformatf("context %0d faults at element %0d after %0d passes", c, fault_elem[c], c));
       end
     endfunction
 
     virtual task on_trap(int ctx, int index, sph_ref_result_t res, inout int resume);
       if (res.cause != CauseLoadAccess || res.vstart != fault_elem[ctx])
-        sph_tb_log::fail($sformatf("context %0d: unexpected trap of #%0d, cause %0d vstart %0d",
-                                   ctx, index, res.cause, res.vstart));
+        sph_tb_log::fail($sformatf(
+                         "context %0d: unexpected trap of #%0d, cause %0d vstart %0d",
+                         ctx,
+                         index,
+                         res.cause,
+                         res.vstart
+                         ));
       check_no_offer(ctx, index);
-      sph_tb_log::info($sformatf("context %0d: #%0d faulted at element %0d, window widened", ctx,
-                                 index, res.vstart));
+      sph_tb_log::info(
+          $sformatf(
+          "context %0d: #%0d faulted at element %0d, window widened", ctx, index, res.vstart));
       move_window(ctx, win_base[ctx], ctx_base(ctx) + WinSize);
       resume = index;
     endtask
 
     virtual task final_checks();
       for (int c = 0; c < NumCtx; c++)
-      if (cores[c].traps != 1)
-        sph_tb_log::fail($sformatf("context %0d: %0d traps seen, expected 1", c, cores[c].traps));
+        if (cores[c].traps != 1)
+          sph_tb_log::fail($sformatf("context %0d: %0d traps seen, expected 1", c, cores[c].traps));
     endtask
   endclass
 
