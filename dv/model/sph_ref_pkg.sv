@@ -13,6 +13,34 @@ package sph_ref_pkg;
     output int flags
   );
 
+  import "DPI-C" function longint unsigned sph_ref_fp_fma(
+    input longint unsigned a,
+    input longint unsigned b,
+    input longint unsigned c,
+    input int negate_product,
+    input int negate_addend,
+    input int with_addend,
+    input int sew64,
+    input int frm,
+    output int flags
+  );
+
+  import "DPI-C" function longint unsigned sph_ref_fp_to_int(
+    input longint unsigned a,
+    input int sew64,
+    input int is_signed,
+    input int frm,
+    output int flags
+  );
+
+  import "DPI-C" function longint unsigned sph_ref_fp_from_int(
+    input longint unsigned a,
+    input int sew64,
+    input int is_signed,
+    input int frm,
+    output int flags
+  );
+
   // Result of one instruction
   typedef struct {
     bit vl_valid;
@@ -45,18 +73,64 @@ package sph_ref_pkg;
   localparam bit [2:0] Opmvx = 3'b110;
   localparam bit [2:0] Opcfg = 3'b111;
 
-  // OP-V funct6
+  // OP-V funct6, OPIVV, OPIVX and OPIVI
   localparam bit [5:0] F6Add = 6'b000000;
   localparam bit [5:0] F6Sub = 6'b000010;
   localparam bit [5:0] F6Rsub = 6'b000011;
+  localparam bit [5:0] F6Minu = 6'b000100;
+  localparam bit [5:0] F6Min = 6'b000101;
+  localparam bit [5:0] F6Maxu = 6'b000110;
+  localparam bit [5:0] F6Max = 6'b000111;
   localparam bit [5:0] F6And = 6'b001001;
   localparam bit [5:0] F6Or = 6'b001010;
   localparam bit [5:0] F6Xor = 6'b001011;
-  localparam bit [5:0] F6Wxunary0 = 6'b010000;
-  localparam bit [5:0] F6Mul = 6'b100101;
-  localparam bit [5:0] F6Frsub = 6'b100111;
+  localparam bit [5:0] F6Mv = 6'b010111;
   localparam bit [5:0] F6Saddu = 6'b100000;
+  localparam bit [5:0] F6Sll = 6'b100101;
+  localparam bit [5:0] F6Srl = 6'b101000;
+  localparam bit [5:0] F6Sra = 6'b101001;
+
+  // OP-V funct6, OPMVV and OPMVX
+  localparam bit [5:0] F6Wxunary0 = 6'b010000;
+  localparam bit [5:0] F6Munary0 = 6'b010100;
+  localparam bit [5:0] F6Mulhu = 6'b100100;
+  localparam bit [5:0] F6Mul = 6'b100101;
+  localparam bit [5:0] F6Mulhsu = 6'b100110;
+  localparam bit [5:0] F6Mulh = 6'b100111;
+  localparam bit [5:0] F6Madd = 6'b101001;
+  localparam bit [5:0] F6Nmsub = 6'b101011;
+  localparam bit [5:0] F6Macc = 6'b101101;
+  localparam bit [5:0] F6Nmsac = 6'b101111;
   localparam bit [5:0] F6Waddu = 6'b110000;
+
+  // OP-V funct6, OPFVV and OPFVF
+  localparam bit [5:0] F6Fmin = 6'b000100;
+  localparam bit [5:0] F6Fmax = 6'b000110;
+  localparam bit [5:0] F6Fsgnj = 6'b001000;
+  localparam bit [5:0] F6Fsgnjn = 6'b001001;
+  localparam bit [5:0] F6Fsgnjx = 6'b001010;
+  localparam bit [5:0] F6Funary0 = 6'b010010;
+  localparam bit [5:0] F6Funary1 = 6'b010011;
+  localparam bit [5:0] F6Fmul = 6'b100100;
+  localparam bit [5:0] F6Frsub = 6'b100111;
+  localparam bit [5:0] F6Fmadd = 6'b101000;
+  localparam bit [5:0] F6Fnmadd = 6'b101001;
+  localparam bit [5:0] F6Fmsub = 6'b101010;
+  localparam bit [5:0] F6Fnmsub = 6'b101011;
+  localparam bit [5:0] F6Fmacc = 6'b101100;
+  localparam bit [5:0] F6Fnmacc = 6'b101101;
+  localparam bit [5:0] F6Fmsac = 6'b101110;
+  localparam bit [5:0] F6Fnmsac = 6'b101111;
+
+  // vs1 field of the unary groups
+  localparam bit [4:0] UnaryId = 5'b10001;
+  localparam bit [4:0] UnaryFclass = 5'b10000;
+  localparam bit [4:0] UnaryCvtXuF = 5'b00000;
+  localparam bit [4:0] UnaryCvtXF = 5'b00001;
+  localparam bit [4:0] UnaryCvtFXu = 5'b00010;
+  localparam bit [4:0] UnaryCvtFX = 5'b00011;
+  localparam bit [4:0] UnaryCvtRtzXuF = 5'b00110;
+  localparam bit [4:0] UnaryCvtRtzXF = 5'b00111;
 
   // Vector CSR addresses
   localparam bit [11:0] CsrVstart = 12'h008;
@@ -80,7 +154,45 @@ package sph_ref_pkg;
     AluXor,
     AluFadd,
     AluFsub,
-    AluFrsub
+    AluFrsub,
+    AluSll,
+    AluSrl,
+    AluSra,
+    AluMinu,
+    AluMin,
+    AluMaxu,
+    AluMax,
+    AluMv,
+    AluId,
+    AluMul,
+    AluMulh,
+    AluMulhu,
+    AluMulhsu,
+    AluMacc,
+    AluNmsac,
+    AluMadd,
+    AluNmsub,
+    AluFmul,
+    AluFmacc,
+    AluFnmacc,
+    AluFmsac,
+    AluFnmsac,
+    AluFmadd,
+    AluFnmadd,
+    AluFmsub,
+    AluFnmsub,
+    AluFmin,
+    AluFmax,
+    AluFsgnj,
+    AluFsgnjn,
+    AluFsgnjx,
+    AluFclass,
+    AluFcvtXuF,
+    AluFcvtXF,
+    AluFcvtRtzXuF,
+    AluFcvtRtzXF,
+    AluFcvtFXu,
+    AluFcvtFX
   } sph_ref_alu_e;
 
   // Memory access forms
@@ -99,6 +211,12 @@ package sph_ref_pkg;
     // mask loads and stores decode as illegal while this bit is clear,
     // because the design does not build them yet.
     bit mem_extended_legal;
+
+    // Shifts, min and max, moves, vid, integer multiply and multiply-add,
+    // FP multiply, FMA, min and max, sign injection, classify and convert
+    // decode as illegal while this bit is clear, because the design does
+    // not run them yet.
+    bit arith_extended_legal;
 
     int num_ctx;
 
@@ -121,6 +239,7 @@ package sph_ref_pkg;
     function new();
       num_ctx = NumCtx;
       mem_extended_legal = 1'b0;
+      arith_extended_legal = 1'b0;
       ctx_vill = new[num_ctx];
       ctx_vtype = new[num_ctx];
       ctx_vl = new[num_ctx];
@@ -431,7 +550,9 @@ package sph_ref_pkg;
       int vd = int'(insn[11:7]);
       sph_ref_alu_e alu;
       bit is_fp = funct3 inside {Opfvv, Opfvf};
-      bit vector_source = funct3 inside {Opivv, Opfvv};
+      bit vector_source;
+      bit reads_vs2;
+      bit reads_vd;
       longint unsigned scalar;
       int sew;
       int size;
@@ -454,7 +575,7 @@ package sph_ref_pkg;
             F6And: alu = AluAnd;
             F6Or: alu = AluOr;
             F6Xor: alu = AluXor;
-            default: return result_illegal();
+            default: if (!decode_extended(insn, alu)) return result_illegal();
           endcase
           if (funct3 == Opivv && funct6 == F6Rsub) return result_illegal();
           if (funct3 == Opivi && funct6 == F6Sub) return result_illegal();
@@ -464,12 +585,21 @@ package sph_ref_pkg;
             F6Add:   alu = AluFadd;
             F6Sub:   alu = AluFsub;
             F6Frsub: alu = AluFrsub;
-            default: return result_illegal();
+            default: if (!decode_extended(insn, alu)) return result_illegal();
           endcase
           if (funct3 == Opfvv && funct6 == F6Frsub) return result_illegal();
         end
+        Opmvv, Opmvx: if (!decode_extended(insn, alu)) return result_illegal();
         default: return result_illegal();
       endcase
+
+      // Name the registers read
+      vector_source = funct3 inside {Opivv, Opfvv, Opmvv} &&
+          !(alu inside {AluId, AluFclass, AluFcvtXuF, AluFcvtXF, AluFcvtRtzXuF, AluFcvtRtzXF,
+                        AluFcvtFXu, AluFcvtFX});
+      reads_vs2 = !(alu inside {AluMv, AluId});
+      reads_vd = alu inside {AluMacc, AluNmsac, AluMadd, AluNmsub, AluFmacc, AluFnmacc, AluFmsac,
+                             AluFnmsac, AluFmadd, AluFnmadd, AluFmsub, AluFnmsub};
 
       // Check vtype, rounding mode, mask overlap and register groups
       if (ctx_vill[ctx]) return result_illegal();
@@ -484,8 +614,12 @@ package sph_ref_pkg;
       size = sew / 8;
       mask_sew = (sew == 64) ? '1 : 64'hFFFF_FFFF;
       case (funct3)
-        Opivi:   scalar = longint'(signed'(insn[19:15])) & mask_sew;
-        Opivx:   scalar = req.rs1 & mask_sew;
+        Opivi: begin
+          // Shift amounts are unsigned immediates, everything else is signed
+          if (alu inside {AluSll, AluSrl, AluSra}) scalar = longint'(insn[19:15]);
+          else scalar = longint'(signed'(insn[19:15])) & mask_sew;
+        end
+        Opivx, Opmvx: scalar = req.rs1 & mask_sew;
         Opfvf: begin
           // Take an FP32 scalar that is not NaN-boxed as the canonical NaN
           if (sew == 32 && req.fscalar[63:32] != 32'hFFFF_FFFF) scalar = 64'h7FC0_0000;
@@ -500,8 +634,10 @@ package sph_ref_pkg;
         bit active_known;
         bit a_known;
         bit b_known;
+        bit c_known;
         longint unsigned a;
         longint unsigned b;
+        longint unsigned c;
         longint unsigned value;
         int flags;
 
@@ -511,36 +647,266 @@ package sph_ref_pkg;
         if (!vm) active = mask_bit(ctx, i, active_known);
         if (!active && active_known) continue;
 
-        a = elem_read(ctx, vs2, i, size, a_known);
+        a = 0;
+        a_known = 1'b1;
+        if (reads_vs2) a = elem_read(ctx, vs2, i, size, a_known);
         if (vector_source) begin
           b = elem_read(ctx, vs1, i, size, b_known);
         end else begin
           b = scalar;
           b_known = 1'b1;
         end
+        c = 0;
+        c_known = 1'b1;
+        if (reads_vd) c = elem_read(ctx, vd, i, size, c_known);
 
-        case (alu)
-          AluAdd:  value = a + b;
-          AluSub:  value = a - b;
-          AluRsub: value = b - a;
-          AluAnd:  value = a & b;
-          AluOr:   value = a | b;
-          AluXor:  value = a ^ b;
-          AluFadd: value = sph_ref_fp_addsub(a, b, 0, sew == 64, int'(req.frm), flags);
-          AluFsub: value = sph_ref_fp_addsub(a, b, 1, sew == 64, int'(req.frm), flags);
-          default: value = sph_ref_fp_addsub(b, a, 1, sew == 64, int'(req.frm), flags);
-        endcase
+        value = element_op(alu, a, b, c, i, sew, int'(req.frm), flags);
         value &= mask_sew;
 
         // Leave an element unknown when its mask bit or an operand is
-        if (a_known && b_known) result.fflags |= flags[4:0];
+        if (a_known && b_known && c_known) result.fflags |= flags[4:0];
         else result.fflags_known = 1'b0;
         if (!active_known) result.fflags_known = 1'b0;
-        elem_write(ctx, vd, i, size, value, a_known && b_known && active_known);
+        elem_write(ctx, vd, i, size, value, a_known && b_known && c_known && active_known);
       end
 
       ctx_vstart[ctx] = 0;
       return result;
+    endfunction
+
+    // Instructions behind arith_extended_legal, in every form RVV defines
+    protected function bit decode_extended(bit [31:0] insn, output sph_ref_alu_e alu);
+      bit [5:0] funct6 = insn[31:26];
+      bit vm = insn[25];
+      bit [4:0] vs2 = insn[24:20];
+      bit [4:0] vs1 = insn[19:15];
+      bit [2:0] funct3 = insn[14:12];
+
+      alu = AluAdd;
+      if (!arith_extended_legal) return 1'b0;
+      case (funct3)
+        Opivv, Opivx, Opivi: begin
+          case (funct6)
+            F6Sll: alu = AluSll;
+            F6Srl: alu = AluSrl;
+            F6Sra: alu = AluSra;
+            F6Minu: alu = AluMinu;
+            F6Min: alu = AluMin;
+            F6Maxu: alu = AluMaxu;
+            F6Max: alu = AluMax;
+            F6Mv: begin
+              // vmerge is the masked encoding, and vs2 must be v0
+              if (!vm || vs2 != 0) return 1'b0;
+              alu = AluMv;
+            end
+            default: return 1'b0;
+          endcase
+          if (funct3 == Opivi && funct6 inside {F6Minu, F6Min, F6Maxu, F6Max}) return 1'b0;
+        end
+        Opmvv, Opmvx: begin
+          case (funct6)
+            F6Mul: alu = AluMul;
+            F6Mulh: alu = AluMulh;
+            F6Mulhu: alu = AluMulhu;
+            F6Mulhsu: alu = AluMulhsu;
+            F6Macc: alu = AluMacc;
+            F6Nmsac: alu = AluNmsac;
+            F6Madd: alu = AluMadd;
+            F6Nmsub: alu = AluNmsub;
+            F6Munary0: begin
+              if (funct3 != Opmvv || vs1 != UnaryId || vs2 != 0) return 1'b0;
+              alu = AluId;
+            end
+            default: return 1'b0;
+          endcase
+        end
+        Opfvv, Opfvf: begin
+          case (funct6)
+            F6Fmul: alu = AluFmul;
+            F6Fmacc: alu = AluFmacc;
+            F6Fnmacc: alu = AluFnmacc;
+            F6Fmsac: alu = AluFmsac;
+            F6Fnmsac: alu = AluFnmsac;
+            F6Fmadd: alu = AluFmadd;
+            F6Fnmadd: alu = AluFnmadd;
+            F6Fmsub: alu = AluFmsub;
+            F6Fnmsub: alu = AluFnmsub;
+            F6Fmin: alu = AluFmin;
+            F6Fmax: alu = AluFmax;
+            F6Fsgnj: alu = AluFsgnj;
+            F6Fsgnjn: alu = AluFsgnjn;
+            F6Fsgnjx: alu = AluFsgnjx;
+            F6Mv: begin
+              if (funct3 != Opfvf || !vm || vs2 != 0) return 1'b0;
+              alu = AluMv;
+            end
+            F6Funary0: begin
+              if (funct3 != Opfvv) return 1'b0;
+              case (vs1)
+                UnaryCvtXuF: alu = AluFcvtXuF;
+                UnaryCvtXF: alu = AluFcvtXF;
+                UnaryCvtRtzXuF: alu = AluFcvtRtzXuF;
+                UnaryCvtRtzXF: alu = AluFcvtRtzXF;
+                UnaryCvtFXu: alu = AluFcvtFXu;
+                UnaryCvtFX: alu = AluFcvtFX;
+                default: return 1'b0;
+              endcase
+            end
+            F6Funary1: begin
+              if (funct3 != Opfvv || vs1 != UnaryFclass) return 1'b0;
+              alu = AluFclass;
+            end
+            default: return 1'b0;
+          endcase
+        end
+        default: return 1'b0;
+      endcase
+      return 1'b1;
+    endfunction
+
+    // Element helpers
+    protected static function longint signed to_signed(longint unsigned value, int sew);
+      if (sew == 32) return longint'(signed'(value[31:0]));
+      return signed'(value);
+    endfunction
+
+    protected static function longint unsigned mul_high(longint unsigned a, longint unsigned b,
+                                                        int sew, bit a_signed, bit b_signed);
+      bit [127:0] wide_a = a_signed ? 128'(signed'(to_signed(a, sew))) : 128'(a);
+      bit [127:0] wide_b = b_signed ? 128'(signed'(to_signed(b, sew))) : 128'(b);
+      bit [127:0] product = wide_a * wide_b;
+      if (sew == 32) return longint'(product[63:32]);
+      return product[127:64];
+    endfunction
+
+    protected static function bit fp_is_nan(longint unsigned value, int sew);
+      if (sew == 32) return value[30:23] == 8'hFF && value[22:0] != 0;
+      return value[62:52] == 11'h7FF && value[51:0] != 0;
+    endfunction
+
+    protected static function bit fp_is_snan(longint unsigned value, int sew);
+      if (sew == 32) return fp_is_nan(value, sew) && !value[22];
+      return fp_is_nan(value, sew) && !value[51];
+    endfunction
+
+    // Total order key in which -0 sorts below +0
+    protected static function longint unsigned fp_order_key(longint unsigned value, int sew);
+      int top = sew - 1;
+      if (value[top]) return ~value & ((sew == 64) ? 64'hFFFF_FFFF_FFFF_FFFF : 64'hFFFF_FFFF);
+      return value | (64'd1 << top);
+    endfunction
+
+    // minimumNumber and maximumNumber
+    protected static function longint unsigned fp_min_max(longint unsigned a, longint unsigned b,
+                                                          int sew, bit max, output int flags);
+      bit a_nan = fp_is_nan(a, sew);
+      bit b_nan = fp_is_nan(b, sew);
+      bit a_below;
+      flags = (fp_is_snan(a, sew) || fp_is_snan(b, sew)) ? 'h10 : 0;
+      if (a_nan && b_nan) return (sew == 64) ? 64'h7FF8_0000_0000_0000 : 64'h7FC0_0000;
+      if (a_nan) return b;
+      if (b_nan) return a;
+      a_below = fp_order_key(a, sew) < fp_order_key(b, sew);
+      return (a_below != max) ? a : b;
+    endfunction
+
+    protected static function longint unsigned fp_class(longint unsigned value, int sew);
+      int top = sew - 1;
+      bit sign = value[top];
+      bit exp_zero;
+      bit exp_ones;
+      bit frac_zero;
+      bit quiet;
+      if (sew == 32) begin
+        exp_zero = value[30:23] == 0;
+        exp_ones = value[30:23] == 8'hFF;
+        frac_zero = value[22:0] == 0;
+        quiet = value[22];
+      end else begin
+        exp_zero = value[62:52] == 0;
+        exp_ones = value[62:52] == 11'h7FF;
+        frac_zero = value[51:0] == 0;
+        quiet = value[51];
+      end
+      if (exp_ones && !frac_zero) return quiet ? 64'd1 << 9 : 64'd1 << 8;
+      if (exp_ones) return sign ? 64'd1 << 0 : 64'd1 << 7;
+      if (exp_zero && frac_zero) return sign ? 64'd1 << 3 : 64'd1 << 4;
+      if (exp_zero) return sign ? 64'd1 << 2 : 64'd1 << 5;
+      return sign ? 64'd1 << 1 : 64'd1 << 6;
+    endfunction
+
+    // One element. a is vs2, b is vs1 or the scalar, c is the old vd.
+    protected function longint unsigned element_op(sph_ref_alu_e alu, longint unsigned a,
+                                                   longint unsigned b, longint unsigned c,
+                                                   longint unsigned index, int sew, int frm,
+                                                   output int flags);
+      bit sew64 = sew == 64;
+      int top = sew - 1;
+      int shift = int'(b) & (sew - 1);
+      longint signed a_signed = to_signed(a, sew);
+      longint signed b_signed = to_signed(b, sew);
+      longint unsigned sign_bit = 64'd1 << top;
+
+      flags = 0;
+      case (alu)
+        AluAdd: return a + b;
+        AluSub: return a - b;
+        AluRsub: return b - a;
+        AluAnd: return a & b;
+        AluOr: return a | b;
+        AluXor: return a ^ b;
+        AluFadd: return sph_ref_fp_addsub(a, b, 0, sew64, frm, flags);
+        AluFsub: return sph_ref_fp_addsub(a, b, 1, sew64, frm, flags);
+        AluFrsub: return sph_ref_fp_addsub(b, a, 1, sew64, frm, flags);
+
+        // Shifts, min and max
+        AluSll: return a << shift;
+        AluSrl: return a >> shift;
+        AluSra: return a_signed >>> shift;
+        AluMinu: return a < b ? a : b;
+        AluMin: return a_signed < b_signed ? a : b;
+        AluMaxu: return a > b ? a : b;
+        AluMax: return a_signed > b_signed ? a : b;
+        AluMv: return b;
+        AluId: return index;
+
+        // Integer multiply and multiply-add
+        AluMul: return a * b;
+        AluMulh: return mul_high(a, b, sew, 1'b1, 1'b1);
+        AluMulhu: return mul_high(a, b, sew, 1'b0, 1'b0);
+        AluMulhsu: return mul_high(a, b, sew, 1'b1, 1'b0);
+        AluMacc: return b * a + c;
+        AluNmsac: return c - b * a;
+        AluMadd: return b * c + a;
+        AluNmsub: return a - b * c;
+
+        // FP multiply and FMA, with vs1 or the scalar as the first factor
+        AluFmul: return sph_ref_fp_fma(b, a, 0, 0, 0, 0, sew64, frm, flags);
+        AluFmacc: return sph_ref_fp_fma(b, a, c, 0, 0, 1, sew64, frm, flags);
+        AluFnmacc: return sph_ref_fp_fma(b, a, c, 1, 1, 1, sew64, frm, flags);
+        AluFmsac: return sph_ref_fp_fma(b, a, c, 0, 1, 1, sew64, frm, flags);
+        AluFnmsac: return sph_ref_fp_fma(b, a, c, 1, 0, 1, sew64, frm, flags);
+        AluFmadd: return sph_ref_fp_fma(b, c, a, 0, 0, 1, sew64, frm, flags);
+        AluFnmadd: return sph_ref_fp_fma(b, c, a, 1, 1, 1, sew64, frm, flags);
+        AluFmsub: return sph_ref_fp_fma(b, c, a, 0, 1, 1, sew64, frm, flags);
+        AluFnmsub: return sph_ref_fp_fma(b, c, a, 1, 0, 1, sew64, frm, flags);
+
+        // FP min, max, sign injection and classify
+        AluFmin: return fp_min_max(a, b, sew, 1'b0, flags);
+        AluFmax: return fp_min_max(a, b, sew, 1'b1, flags);
+        AluFsgnj: return (a & ~sign_bit) | (b & sign_bit);
+        AluFsgnjn: return (a & ~sign_bit) | (~b & sign_bit);
+        AluFsgnjx: return a ^ (b & sign_bit);
+        AluFclass: return fp_class(a, sew);
+
+        // Conversions of the same width
+        AluFcvtXuF: return sph_ref_fp_to_int(a, sew64, 0, frm, flags);
+        AluFcvtXF: return sph_ref_fp_to_int(a, sew64, 1, frm, flags);
+        AluFcvtRtzXuF: return sph_ref_fp_to_int(a, sew64, 0, 1, flags);
+        AluFcvtRtzXF: return sph_ref_fp_to_int(a, sew64, 1, 1, flags);
+        AluFcvtFXu: return sph_ref_fp_from_int(a, sew64, 0, frm, flags);
+        default: return sph_ref_fp_from_int(a, sew64, 1, frm, flags);
+      endcase
     endfunction
 
     protected function sph_ref_result_t execute_mv_x_s(int ctx, int vs2);
@@ -952,11 +1318,242 @@ package sph_ref_pkg;
       return opv(F6Wxunary0, Opmvv, rd, vs2, 0, 1'b1);
     endfunction
 
-    // Not in the supported subset
+    // Shifts, min and max
+    static function bit [31:0] vsll_vv(int vd, int vs2, int vs1, bit vm = 1'b1);
+      return opv(F6Sll, Opivv, vd, vs2, vs1, vm);
+    endfunction
+    static function bit [31:0] vsll_vx(int vd, int vs2, int rs1, bit vm = 1'b1);
+      return opv(F6Sll, Opivx, vd, vs2, rs1, vm);
+    endfunction
+    static function bit [31:0] vsll_vi(int vd, int vs2, int uimm, bit vm = 1'b1);
+      return opv(F6Sll, Opivi, vd, vs2, uimm, vm);
+    endfunction
+    static function bit [31:0] vsrl_vv(int vd, int vs2, int vs1, bit vm = 1'b1);
+      return opv(F6Srl, Opivv, vd, vs2, vs1, vm);
+    endfunction
+    static function bit [31:0] vsrl_vx(int vd, int vs2, int rs1, bit vm = 1'b1);
+      return opv(F6Srl, Opivx, vd, vs2, rs1, vm);
+    endfunction
+    static function bit [31:0] vsrl_vi(int vd, int vs2, int uimm, bit vm = 1'b1);
+      return opv(F6Srl, Opivi, vd, vs2, uimm, vm);
+    endfunction
+    static function bit [31:0] vsra_vv(int vd, int vs2, int vs1, bit vm = 1'b1);
+      return opv(F6Sra, Opivv, vd, vs2, vs1, vm);
+    endfunction
+    static function bit [31:0] vsra_vx(int vd, int vs2, int rs1, bit vm = 1'b1);
+      return opv(F6Sra, Opivx, vd, vs2, rs1, vm);
+    endfunction
+    static function bit [31:0] vsra_vi(int vd, int vs2, int uimm, bit vm = 1'b1);
+      return opv(F6Sra, Opivi, vd, vs2, uimm, vm);
+    endfunction
+    static function bit [31:0] vminu_vv(int vd, int vs2, int vs1, bit vm = 1'b1);
+      return opv(F6Minu, Opivv, vd, vs2, vs1, vm);
+    endfunction
+    static function bit [31:0] vminu_vx(int vd, int vs2, int rs1, bit vm = 1'b1);
+      return opv(F6Minu, Opivx, vd, vs2, rs1, vm);
+    endfunction
+    static function bit [31:0] vmin_vv(int vd, int vs2, int vs1, bit vm = 1'b1);
+      return opv(F6Min, Opivv, vd, vs2, vs1, vm);
+    endfunction
+    static function bit [31:0] vmin_vx(int vd, int vs2, int rs1, bit vm = 1'b1);
+      return opv(F6Min, Opivx, vd, vs2, rs1, vm);
+    endfunction
+    static function bit [31:0] vmaxu_vv(int vd, int vs2, int vs1, bit vm = 1'b1);
+      return opv(F6Maxu, Opivv, vd, vs2, vs1, vm);
+    endfunction
+    static function bit [31:0] vmaxu_vx(int vd, int vs2, int rs1, bit vm = 1'b1);
+      return opv(F6Maxu, Opivx, vd, vs2, rs1, vm);
+    endfunction
+    static function bit [31:0] vmax_vv(int vd, int vs2, int vs1, bit vm = 1'b1);
+      return opv(F6Max, Opivv, vd, vs2, vs1, vm);
+    endfunction
+    static function bit [31:0] vmax_vx(int vd, int vs2, int rs1, bit vm = 1'b1);
+      return opv(F6Max, Opivx, vd, vs2, rs1, vm);
+    endfunction
+
+    // Moves and vid.v
+    static function bit [31:0] vmv_v_v(int vd, int vs1);
+      return opv(F6Mv, Opivv, vd, 0, vs1);
+    endfunction
+    static function bit [31:0] vmv_v_x(int vd, int rs1);
+      return opv(F6Mv, Opivx, vd, 0, rs1);
+    endfunction
+    static function bit [31:0] vmv_v_i(int vd, int imm);
+      return opv(F6Mv, Opivi, vd, 0, imm);
+    endfunction
+    static function bit [31:0] vfmv_v_f(int vd, int rs1);
+      return opv(F6Mv, Opfvf, vd, 0, rs1);
+    endfunction
+    static function bit [31:0] vid_v(int vd, bit vm = 1'b1);
+      return opv(F6Munary0, Opmvv, vd, 0, UnaryId, vm);
+    endfunction
+
+    // Integer multiply
     static function bit [31:0] vmul_vv(int vd, int vs2, int vs1, bit vm = 1'b1);
       return opv(F6Mul, Opmvv, vd, vs2, vs1, vm);
     endfunction
+    static function bit [31:0] vmul_vx(int vd, int vs2, int rs1, bit vm = 1'b1);
+      return opv(F6Mul, Opmvx, vd, vs2, rs1, vm);
+    endfunction
+    static function bit [31:0] vmulh_vv(int vd, int vs2, int vs1, bit vm = 1'b1);
+      return opv(F6Mulh, Opmvv, vd, vs2, vs1, vm);
+    endfunction
+    static function bit [31:0] vmulh_vx(int vd, int vs2, int rs1, bit vm = 1'b1);
+      return opv(F6Mulh, Opmvx, vd, vs2, rs1, vm);
+    endfunction
+    static function bit [31:0] vmulhu_vv(int vd, int vs2, int vs1, bit vm = 1'b1);
+      return opv(F6Mulhu, Opmvv, vd, vs2, vs1, vm);
+    endfunction
+    static function bit [31:0] vmulhu_vx(int vd, int vs2, int rs1, bit vm = 1'b1);
+      return opv(F6Mulhu, Opmvx, vd, vs2, rs1, vm);
+    endfunction
+    static function bit [31:0] vmulhsu_vv(int vd, int vs2, int vs1, bit vm = 1'b1);
+      return opv(F6Mulhsu, Opmvv, vd, vs2, vs1, vm);
+    endfunction
+    static function bit [31:0] vmulhsu_vx(int vd, int vs2, int rs1, bit vm = 1'b1);
+      return opv(F6Mulhsu, Opmvx, vd, vs2, rs1, vm);
+    endfunction
 
+    // Multiply-add, in assembler operand order
+    static function bit [31:0] vmacc_vv(int vd, int vs1, int vs2, bit vm = 1'b1);
+      return opv(F6Macc, Opmvv, vd, vs2, vs1, vm);
+    endfunction
+    static function bit [31:0] vmacc_vx(int vd, int rs1, int vs2, bit vm = 1'b1);
+      return opv(F6Macc, Opmvx, vd, vs2, rs1, vm);
+    endfunction
+    static function bit [31:0] vnmsac_vv(int vd, int vs1, int vs2, bit vm = 1'b1);
+      return opv(F6Nmsac, Opmvv, vd, vs2, vs1, vm);
+    endfunction
+    static function bit [31:0] vnmsac_vx(int vd, int rs1, int vs2, bit vm = 1'b1);
+      return opv(F6Nmsac, Opmvx, vd, vs2, rs1, vm);
+    endfunction
+    static function bit [31:0] vmadd_vv(int vd, int vs1, int vs2, bit vm = 1'b1);
+      return opv(F6Madd, Opmvv, vd, vs2, vs1, vm);
+    endfunction
+    static function bit [31:0] vmadd_vx(int vd, int rs1, int vs2, bit vm = 1'b1);
+      return opv(F6Madd, Opmvx, vd, vs2, rs1, vm);
+    endfunction
+    static function bit [31:0] vnmsub_vv(int vd, int vs1, int vs2, bit vm = 1'b1);
+      return opv(F6Nmsub, Opmvv, vd, vs2, vs1, vm);
+    endfunction
+    static function bit [31:0] vnmsub_vx(int vd, int rs1, int vs2, bit vm = 1'b1);
+      return opv(F6Nmsub, Opmvx, vd, vs2, rs1, vm);
+    endfunction
+
+    // FP multiply
+    static function bit [31:0] vfmul_vv(int vd, int vs2, int vs1, bit vm = 1'b1);
+      return opv(F6Fmul, Opfvv, vd, vs2, vs1, vm);
+    endfunction
+    static function bit [31:0] vfmul_vf(int vd, int vs2, int rs1, bit vm = 1'b1);
+      return opv(F6Fmul, Opfvf, vd, vs2, rs1, vm);
+    endfunction
+
+    // FMA, in assembler operand order
+    static function bit [31:0] vfmacc_vv(int vd, int vs1, int vs2, bit vm = 1'b1);
+      return opv(F6Fmacc, Opfvv, vd, vs2, vs1, vm);
+    endfunction
+    static function bit [31:0] vfmacc_vf(int vd, int rs1, int vs2, bit vm = 1'b1);
+      return opv(F6Fmacc, Opfvf, vd, vs2, rs1, vm);
+    endfunction
+    static function bit [31:0] vfnmacc_vv(int vd, int vs1, int vs2, bit vm = 1'b1);
+      return opv(F6Fnmacc, Opfvv, vd, vs2, vs1, vm);
+    endfunction
+    static function bit [31:0] vfnmacc_vf(int vd, int rs1, int vs2, bit vm = 1'b1);
+      return opv(F6Fnmacc, Opfvf, vd, vs2, rs1, vm);
+    endfunction
+    static function bit [31:0] vfmsac_vv(int vd, int vs1, int vs2, bit vm = 1'b1);
+      return opv(F6Fmsac, Opfvv, vd, vs2, vs1, vm);
+    endfunction
+    static function bit [31:0] vfmsac_vf(int vd, int rs1, int vs2, bit vm = 1'b1);
+      return opv(F6Fmsac, Opfvf, vd, vs2, rs1, vm);
+    endfunction
+    static function bit [31:0] vfnmsac_vv(int vd, int vs1, int vs2, bit vm = 1'b1);
+      return opv(F6Fnmsac, Opfvv, vd, vs2, vs1, vm);
+    endfunction
+    static function bit [31:0] vfnmsac_vf(int vd, int rs1, int vs2, bit vm = 1'b1);
+      return opv(F6Fnmsac, Opfvf, vd, vs2, rs1, vm);
+    endfunction
+    static function bit [31:0] vfmadd_vv(int vd, int vs1, int vs2, bit vm = 1'b1);
+      return opv(F6Fmadd, Opfvv, vd, vs2, vs1, vm);
+    endfunction
+    static function bit [31:0] vfmadd_vf(int vd, int rs1, int vs2, bit vm = 1'b1);
+      return opv(F6Fmadd, Opfvf, vd, vs2, rs1, vm);
+    endfunction
+    static function bit [31:0] vfnmadd_vv(int vd, int vs1, int vs2, bit vm = 1'b1);
+      return opv(F6Fnmadd, Opfvv, vd, vs2, vs1, vm);
+    endfunction
+    static function bit [31:0] vfnmadd_vf(int vd, int rs1, int vs2, bit vm = 1'b1);
+      return opv(F6Fnmadd, Opfvf, vd, vs2, rs1, vm);
+    endfunction
+    static function bit [31:0] vfmsub_vv(int vd, int vs1, int vs2, bit vm = 1'b1);
+      return opv(F6Fmsub, Opfvv, vd, vs2, vs1, vm);
+    endfunction
+    static function bit [31:0] vfmsub_vf(int vd, int rs1, int vs2, bit vm = 1'b1);
+      return opv(F6Fmsub, Opfvf, vd, vs2, rs1, vm);
+    endfunction
+    static function bit [31:0] vfnmsub_vv(int vd, int vs1, int vs2, bit vm = 1'b1);
+      return opv(F6Fnmsub, Opfvv, vd, vs2, vs1, vm);
+    endfunction
+    static function bit [31:0] vfnmsub_vf(int vd, int rs1, int vs2, bit vm = 1'b1);
+      return opv(F6Fnmsub, Opfvf, vd, vs2, rs1, vm);
+    endfunction
+
+    // FP min, max and sign injection
+    static function bit [31:0] vfmin_vv(int vd, int vs2, int vs1, bit vm = 1'b1);
+      return opv(F6Fmin, Opfvv, vd, vs2, vs1, vm);
+    endfunction
+    static function bit [31:0] vfmin_vf(int vd, int vs2, int rs1, bit vm = 1'b1);
+      return opv(F6Fmin, Opfvf, vd, vs2, rs1, vm);
+    endfunction
+    static function bit [31:0] vfmax_vv(int vd, int vs2, int vs1, bit vm = 1'b1);
+      return opv(F6Fmax, Opfvv, vd, vs2, vs1, vm);
+    endfunction
+    static function bit [31:0] vfmax_vf(int vd, int vs2, int rs1, bit vm = 1'b1);
+      return opv(F6Fmax, Opfvf, vd, vs2, rs1, vm);
+    endfunction
+    static function bit [31:0] vfsgnj_vv(int vd, int vs2, int vs1, bit vm = 1'b1);
+      return opv(F6Fsgnj, Opfvv, vd, vs2, vs1, vm);
+    endfunction
+    static function bit [31:0] vfsgnj_vf(int vd, int vs2, int rs1, bit vm = 1'b1);
+      return opv(F6Fsgnj, Opfvf, vd, vs2, rs1, vm);
+    endfunction
+    static function bit [31:0] vfsgnjn_vv(int vd, int vs2, int vs1, bit vm = 1'b1);
+      return opv(F6Fsgnjn, Opfvv, vd, vs2, vs1, vm);
+    endfunction
+    static function bit [31:0] vfsgnjn_vf(int vd, int vs2, int rs1, bit vm = 1'b1);
+      return opv(F6Fsgnjn, Opfvf, vd, vs2, rs1, vm);
+    endfunction
+    static function bit [31:0] vfsgnjx_vv(int vd, int vs2, int vs1, bit vm = 1'b1);
+      return opv(F6Fsgnjx, Opfvv, vd, vs2, vs1, vm);
+    endfunction
+    static function bit [31:0] vfsgnjx_vf(int vd, int vs2, int rs1, bit vm = 1'b1);
+      return opv(F6Fsgnjx, Opfvf, vd, vs2, rs1, vm);
+    endfunction
+
+    // FP classify and convert
+    static function bit [31:0] vfclass_v(int vd, int vs2, bit vm = 1'b1);
+      return opv(F6Funary1, Opfvv, vd, vs2, UnaryFclass, vm);
+    endfunction
+    static function bit [31:0] vfcvt_xu_f_v(int vd, int vs2, bit vm = 1'b1);
+      return opv(F6Funary0, Opfvv, vd, vs2, UnaryCvtXuF, vm);
+    endfunction
+    static function bit [31:0] vfcvt_x_f_v(int vd, int vs2, bit vm = 1'b1);
+      return opv(F6Funary0, Opfvv, vd, vs2, UnaryCvtXF, vm);
+    endfunction
+    static function bit [31:0] vfcvt_rtz_xu_f_v(int vd, int vs2, bit vm = 1'b1);
+      return opv(F6Funary0, Opfvv, vd, vs2, UnaryCvtRtzXuF, vm);
+    endfunction
+    static function bit [31:0] vfcvt_rtz_x_f_v(int vd, int vs2, bit vm = 1'b1);
+      return opv(F6Funary0, Opfvv, vd, vs2, UnaryCvtRtzXF, vm);
+    endfunction
+    static function bit [31:0] vfcvt_f_xu_v(int vd, int vs2, bit vm = 1'b1);
+      return opv(F6Funary0, Opfvv, vd, vs2, UnaryCvtFXu, vm);
+    endfunction
+    static function bit [31:0] vfcvt_f_x_v(int vd, int vs2, bit vm = 1'b1);
+      return opv(F6Funary0, Opfvv, vd, vs2, UnaryCvtFX, vm);
+    endfunction
+
+    // Not in the supported subset
     static function bit [31:0] vwaddu_vv(int vd, int vs2, int vs1, bit vm = 1'b1);
       return opv(F6Waddu, Opmvv, vd, vs2, vs1, vm);
     endfunction
@@ -1049,6 +1646,9 @@ package sph_ref_pkg;
         default: return {random_fp32(), random_fp32()};
       endcase
     endfunction
+
+    // Mix in the instructions behind the model's arith_extended_legal
+    bit arith_extended_legal;
 
     // Generator state
     protected sph_ref_model shadow;
@@ -1197,7 +1797,12 @@ package sph_ref_pkg;
     endfunction
 
     protected function void gen_int();
-      int lmul = shadow.get_lmul(prog_ctx);
+      int lmul;
+      if (arith_extended_legal && $urandom_range(0, 99) < 60) begin
+        gen_int_extended();
+        return;
+      end
+      lmul = shadow.get_lmul(prog_ctx);
       bit vm = $urandom_range(0, 99) >= mask_percent;
       int vd = random_group(lmul, !vm);
       int vs2 = random_group(lmul, 1'b0);
@@ -1232,7 +1837,12 @@ package sph_ref_pkg;
     endfunction
 
     protected function void gen_fp();
-      int lmul = shadow.get_lmul(prog_ctx);
+      int lmul;
+      if (arith_extended_legal && $urandom_range(0, 99) < 70) begin
+        gen_fp_extended();
+        return;
+      end
+      lmul = shadow.get_lmul(prog_ctx);
       bit vm = $urandom_range(0, 99) >= mask_percent;
       int vd = random_group(lmul, !vm);
       int vs2 = random_group(lmul, 1'b0);
@@ -1251,6 +1861,134 @@ package sph_ref_pkg;
         2: insn = vfsub_vv(vd, vs2, vs1, vm);
         3: insn = vfsub_vf(vd, vs2, rs1, vm);
         default: insn = vfrsub_vf(vd, vs2, rs1, vm);
+      endcase
+      maybe_vstart();
+      emit(issue(insn, {$urandom, $urandom}, 0, fscalar, $urandom_range(0, 4)));
+    endfunction
+
+    protected function void gen_int_extended();
+      int lmul = shadow.get_lmul(prog_ctx);
+      bit vm = $urandom_range(0, 99) >= mask_percent;
+      int vd = random_group(lmul, !vm);
+      int vs2 = random_group(lmul, 1'b0);
+      int vs1 = random_group(lmul, 1'b0);
+      int imm = $urandom_range(0, 31);
+      int rs1 = random_reg();
+      longint unsigned scalar;
+      bit [31:0] insn;
+
+      // Favour small values, shift amounts and extremes
+      case ($urandom_range(
+          0, 3
+      ))
+        0: scalar = $urandom_range(0, 70);
+        1: scalar = {$urandom_range(0, 1) ? 32'hFFFF_FFFF : 32'h0, $urandom};
+        2: scalar = $urandom_range(0, 1) ? 64'h8000_0000_0000_0000 : 64'h7FFF_FFFF_8000_0000;
+        default: scalar = {$urandom, $urandom};
+      endcase
+
+      case ($urandom_range(
+          0, 33
+      ))
+        0: insn = vsll_vv(vd, vs2, vs1, vm);
+        1: insn = vsll_vx(vd, vs2, rs1, vm);
+        2: insn = vsll_vi(vd, vs2, imm, vm);
+        3: insn = vsrl_vv(vd, vs2, vs1, vm);
+        4: insn = vsrl_vx(vd, vs2, rs1, vm);
+        5: insn = vsrl_vi(vd, vs2, imm, vm);
+        6: insn = vsra_vv(vd, vs2, vs1, vm);
+        7: insn = vsra_vx(vd, vs2, rs1, vm);
+        8: insn = vsra_vi(vd, vs2, imm, vm);
+        9: insn = vminu_vv(vd, vs2, vs1, vm);
+        10: insn = vminu_vx(vd, vs2, rs1, vm);
+        11: insn = vmin_vv(vd, vs2, vs1, vm);
+        12: insn = vmin_vx(vd, vs2, rs1, vm);
+        13: insn = vmaxu_vv(vd, vs2, vs1, vm);
+        14: insn = vmaxu_vx(vd, vs2, rs1, vm);
+        15: insn = vmax_vv(vd, vs2, vs1, vm);
+        16: insn = vmax_vx(vd, vs2, rs1, vm);
+        17: insn = vmv_v_v(vd, vs1);
+        18: insn = vmv_v_x(vd, rs1);
+        19: insn = vmv_v_i(vd, imm);
+        20: insn = vid_v(vd, vm);
+        21: insn = vmul_vv(vd, vs2, vs1, vm);
+        22: insn = vmul_vx(vd, vs2, rs1, vm);
+        23: insn = vmulh_vv(vd, vs2, vs1, vm);
+        24: insn = vmulh_vx(vd, vs2, rs1, vm);
+        25: insn = vmulhu_vv(vd, vs2, vs1, vm);
+        26: insn = vmulhu_vx(vd, vs2, rs1, vm);
+        27: insn = vmulhsu_vv(vd, vs2, vs1, vm);
+        28: insn = vmulhsu_vx(vd, vs2, rs1, vm);
+        29: insn = vmacc_vv(vd, vs1, vs2, vm);
+        30: insn = vnmsac_vx(vd, rs1, vs2, vm);
+        31: insn = vmadd_vv(vd, vs1, vs2, vm);
+        32: insn = vnmsub_vx(vd, rs1, vs2, vm);
+        default: begin
+          case ($urandom_range(
+              0, 3
+          ))
+            0: insn = vmacc_vx(vd, rs1, vs2, vm);
+            1: insn = vnmsac_vv(vd, vs1, vs2, vm);
+            2: insn = vmadd_vx(vd, rs1, vs2, vm);
+            default: insn = vnmsub_vv(vd, vs1, vs2, vm);
+          endcase
+        end
+      endcase
+      maybe_vstart();
+      emit(issue(insn, scalar, 0, 0, $urandom_range(0, 7)));
+    endfunction
+
+    protected function void gen_fp_extended();
+      int lmul = shadow.get_lmul(prog_ctx);
+      bit vm = $urandom_range(0, 99) >= mask_percent;
+      int vd = random_group(lmul, !vm);
+      int vs2 = random_group(lmul, 1'b0);
+      int vs1 = random_group(lmul, 1'b0);
+      int rs1 = random_reg();
+      longint unsigned fscalar;
+      bit [31:0] insn;
+
+      if (shadow.get_sew(prog_ctx) == 64) fscalar = random_fp64();
+      else fscalar = {32'hFFFF_FFFF, random_fp32()};
+      case ($urandom_range(
+          0, 35
+      ))
+        0: insn = vfmul_vv(vd, vs2, vs1, vm);
+        1: insn = vfmul_vf(vd, vs2, rs1, vm);
+        2: insn = vfmacc_vv(vd, vs1, vs2, vm);
+        3: insn = vfmacc_vf(vd, rs1, vs2, vm);
+        4: insn = vfnmacc_vv(vd, vs1, vs2, vm);
+        5: insn = vfnmacc_vf(vd, rs1, vs2, vm);
+        6: insn = vfmsac_vv(vd, vs1, vs2, vm);
+        7: insn = vfmsac_vf(vd, rs1, vs2, vm);
+        8: insn = vfnmsac_vv(vd, vs1, vs2, vm);
+        9: insn = vfnmsac_vf(vd, rs1, vs2, vm);
+        10: insn = vfmadd_vv(vd, vs1, vs2, vm);
+        11: insn = vfmadd_vf(vd, rs1, vs2, vm);
+        12: insn = vfnmadd_vv(vd, vs1, vs2, vm);
+        13: insn = vfnmadd_vf(vd, rs1, vs2, vm);
+        14: insn = vfmsub_vv(vd, vs1, vs2, vm);
+        15: insn = vfmsub_vf(vd, rs1, vs2, vm);
+        16: insn = vfnmsub_vv(vd, vs1, vs2, vm);
+        17: insn = vfnmsub_vf(vd, rs1, vs2, vm);
+        18: insn = vfmin_vv(vd, vs2, vs1, vm);
+        19: insn = vfmin_vf(vd, vs2, rs1, vm);
+        20: insn = vfmax_vv(vd, vs2, vs1, vm);
+        21: insn = vfmax_vf(vd, vs2, rs1, vm);
+        22: insn = vfsgnj_vv(vd, vs2, vs1, vm);
+        23: insn = vfsgnj_vf(vd, vs2, rs1, vm);
+        24: insn = vfsgnjn_vv(vd, vs2, vs1, vm);
+        25: insn = vfsgnjn_vf(vd, vs2, rs1, vm);
+        26: insn = vfsgnjx_vv(vd, vs2, vs1, vm);
+        27: insn = vfsgnjx_vf(vd, vs2, rs1, vm);
+        28: insn = vfclass_v(vd, vs2, vm);
+        29: insn = vfcvt_xu_f_v(vd, vs2, vm);
+        30: insn = vfcvt_x_f_v(vd, vs2, vm);
+        31: insn = vfcvt_rtz_xu_f_v(vd, vs2, vm);
+        32: insn = vfcvt_rtz_x_f_v(vd, vs2, vm);
+        33: insn = vfcvt_f_xu_v(vd, vs2, vm);
+        34: insn = vfcvt_f_x_v(vd, vs2, vm);
+        default: insn = vfmv_v_f(random_group(lmul, 1'b0), rs1);
       endcase
       maybe_vstart();
       emit(issue(insn, {$urandom, $urandom}, 0, fscalar, $urandom_range(0, 4)));
@@ -1296,6 +2034,7 @@ package sph_ref_pkg;
       end
 
       shadow = new();
+      shadow.arith_extended_legal = arith_extended_legal;
       shadow.set_window(ctx, base, bound);
 
       // Preload the data area

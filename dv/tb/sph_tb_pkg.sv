@@ -1010,6 +1010,9 @@ package sph_tb_pkg;
     int tag_next[NumCtx];
     int quiet_cycles = 400;
 
+    // Run the model and the generator with the extended arithmetic subset
+    bit arith_extended_legal = 0;
+
     // Default window layout, one MiB per context
     localparam longint unsigned WinStart = 64'h0000_0012_3400_0000;
     localparam longint unsigned WinStride = 64'h0000_0000_0100_0000;
@@ -1226,6 +1229,7 @@ package sph_tb_pkg;
     // Start the reference again from reset, keeping only the windows
     function void fresh_model();
       model = new();
+      model.arith_extended_legal = arith_extended_legal;
       foreach (cores[c]) cores[c].model = model;
       foreach (ctx_used[c]) if (ctx_used[c]) model.set_window(c, win_base[c], win_bound[c]);
       mem.written.delete();
@@ -1349,6 +1353,8 @@ package sph_tb_pkg;
       foreach (ports[p]) ports[p] = new(vif, p, mem);
       model = new();
       progs = new();
+      model.arith_extended_legal = arith_extended_legal;
+      progs.arith_extended_legal = arith_extended_legal;
       foreach (cores[c]) cores[c] = new(vif, c, model, this);
       apb = new(vif);
       read_plusargs();

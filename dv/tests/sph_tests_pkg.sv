@@ -1381,6 +1381,377 @@ package sph_tests_pkg;
     endtask
   endclass
 
+  // Base of the tests that need the extended arithmetic subset
+  class sph_test_arith extends sph_tb_test;
+    longint unsigned out;
+    longint unsigned out_end;
+
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+      arith_extended_legal = 1;
+    endfunction
+
+    // Integers that hit carries, signs and shift limits
+    function longint unsigned random_int(int sew);
+      longint unsigned value;
+      case ($urandom_range(7, 0))
+        0: value = 0;
+        1: value = '1;
+        2: value = 64'h8000_0000_0000_0000 >> (64 - sew);
+        3: value = 64'h7FFF_FFFF_FFFF_FFFF >> (64 - sew);
+        4: value = $urandom_range(70, 0);
+        default: value = {$urandom(), $urandom()};
+      endcase
+      return sew == 64 ? value : value & 64'hFFFF_FFFF;
+    endfunction
+
+    function void preload_int(longint unsigned addr, int sew, longint unsigned count);
+      for (longint unsigned i = 0; i < count; i++)
+      preload_elem(addr + i * (sew / 8), sew, random_int(sew));
+    endfunction
+
+    // FP values of every class
+    function void preload_corner_fp(longint unsigned addr, int sew, longint unsigned count);
+      for (longint unsigned i = 0; i < count; i++)
+      preload_elem(addr + i * (sew / 8), sew,
+                   sew == 64 ? sph_ref_progs::random_fp64() : 64'(sph_ref_progs::random_fp32()));
+    endfunction
+
+    function longint unsigned fp_scalar(int sew);
+      if (sew == 64) return sph_ref_progs::random_fp64();
+      return {32'hFFFF_FFFF, sph_ref_progs::random_fp32()};
+    endfunction
+
+    // Store a result group and move on
+    function void keep(int sew, int vd, longint unsigned vl);
+      longint unsigned bytes = (vl * (sew / 8) + 63) & ~64'd63;
+      if (out + bytes > out_end) sph_tb_log::fail("result area full");
+      add(0, rvv::vse(sew, vd, 13), out);
+      out += bytes;
+    endfunction
+
+    function void start_results(longint unsigned base);
+      out = base + 64'h2_0000;
+      out_end = base + WinSize - dump_bytes();
+    endfunction
+
+    // Fill v0 with a random mask
+    function void add_mask(longint unsigned addr);
+      preload_bytes(addr, group_bytes(1));
+      add(0, rvv::vsetvli(5, 10, 64, 1), vlmax(64, 1));
+      add(0, rvv::vle(64, 0, 11), addr);
+    endfunction
+  endclass
+
+  // Every new integer and multiply instruction in every form
+  class sph_test_int_ops extends sph_test_arith;
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    function void add_config(int sew, int lmul, longint unsigned src, bit masked_first);
+      longint unsigned bytes = group_bytes(lmul);
+      longint unsigned full = vlmax(sew, lmul);
+      longint unsigned vl = full - $urandom_range(int'(full / 4), 1);
+      bit [31:0] forms[$];
+      int va = 8;
+      int vb = 16;
+      int vd = 24;
+      sph_tb_log::info($sformatf("integer forms at SEW %0d LMUL %0d, vl %0d", sew, lmul, vl));
+      preload_int(src, sew, full);
+      preload_int(src + bytes, sew, full);
+      preload_int(src + 2 * bytes, sew, full);
+      add(0, rvv::vsetvli(5, 10, sew, lmul), full);
+      add(0, rvv::vle(sew, va, 11), src);
+      add(0, rvv::vle(sew, vb, 11), src + bytes);
+      add(0, rvv::vle(sew, vd, 11), src + 2 * bytes);
+      add(0, rvv::vsetvli(5, 10, sew, lmul), vl);
+
+      // Alternate the mask so that every form runs masked and unmasked across configs
+      for (int form = 0; form < 37; form++) begin
+        bit vm = (form % 2 == 0) != masked_first;
+        int imm = $urandom_range(31, 0);
+        case (form)
+          0: add(0, rvv::vsll_vv(vd, va, vb, vm));
+          1: add(0, rvv::vsll_vx(vd, va, 14, vm), random_int(64));
+          2: add(0, rvv::vsll_vi(vd, va, imm, vm));
+          3: add(0, rvv::vsrl_vv(vd, va, vb, vm));
+          4: add(0, rvv::vsrl_vx(vd, va, 14, vm), random_int(64));
+          5: add(0, rvv::vsrl_vi(vd, va, imm, vm));
+          6: add(0, rvv::vsra_vv(vd, va, vb, vm));
+          7: add(0, rvv::vsra_vx(vd, va, 14, vm), random_int(64));
+          8: add(0, rvv::vsra_vi(vd, va, imm, vm));
+          9: add(0, rvv::vminu_vv(vd, va, vb, vm));
+          10: add(0, rvv::vminu_vx(vd, va, 14, vm), random_int(sew));
+          11: add(0, rvv::vmin_vv(vd, va, vb, vm));
+          12: add(0, rvv::vmin_vx(vd, va, 14, vm), random_int(sew));
+          13: add(0, rvv::vmaxu_vv(vd, va, vb, vm));
+          14: add(0, rvv::vmaxu_vx(vd, va, 14, vm), random_int(sew));
+          15: add(0, rvv::vmax_vv(vd, va, vb, vm));
+          16: add(0, rvv::vmax_vx(vd, va, 14, vm), random_int(sew));
+          17: add(0, rvv::vmv_v_v(vd, vb));
+          18: add(0, rvv::vmv_v_x(vd, 14), random_int(64));
+          19: add(0, rvv::vmv_v_i(vd, imm));
+          20: add(0, rvv::vid_v(vd, vm));
+          21: add(0, rvv::vmul_vv(vd, va, vb, vm));
+          22: add(0, rvv::vmul_vx(vd, va, 14, vm), random_int(64));
+          23: add(0, rvv::vmulh_vv(vd, va, vb, vm));
+          24: add(0, rvv::vmulh_vx(vd, va, 14, vm), random_int(sew));
+          25: add(0, rvv::vmulhu_vv(vd, va, vb, vm));
+          26: add(0, rvv::vmulhu_vx(vd, va, 14, vm), random_int(sew));
+          27: add(0, rvv::vmulhsu_vv(vd, va, vb, vm));
+          28: add(0, rvv::vmulhsu_vx(vd, va, 14, vm), random_int(sew));
+          29: add(0, rvv::vmacc_vv(vd, vb, va, vm));
+          30: add(0, rvv::vmacc_vx(vd, 14, va, vm), random_int(sew));
+          31: add(0, rvv::vnmsac_vv(vd, vb, va, vm));
+          32: add(0, rvv::vnmsac_vx(vd, 14, va, vm), random_int(sew));
+          33: add(0, rvv::vmadd_vv(vd, vb, va, vm));
+          34: add(0, rvv::vmadd_vx(vd, 14, va, vm), random_int(sew));
+          35: add(0, rvv::vnmsub_vv(vd, vb, va, vm));
+          default: add(0, rvv::vnmsub_vx(vd, 14, va, vm), random_int(sew));
+        endcase
+        keep(sew, vd, vl);
+      end
+
+      // The move forms are unmasked only, so cover a masked vid from vstart
+      add(0, rvv::csrwi(CsrVstart, 3));
+      add(0, rvv::vid_v(vd, 0));
+      keep(sew, vd, vl);
+    endfunction
+
+    virtual function void build();
+      longint unsigned base = ctx_base(0);
+      use_ctx(0, base, base + WinSize);
+      start_results(base);
+      add_mask(base);
+      add_config(64, 1, base + 64'h1000, 0);
+      add_config(64, 8, base + 64'h4000, 1);
+      add_config(32, 1, base + 64'h1000, 1);
+      add_config(32, 8, base + 64'h4000, 0);
+      add_dump(0, base + WinSize - dump_bytes());
+    endfunction
+  endclass
+
+  // Every new FP instruction, rounding mode and corner operand
+  class sph_test_fp_ops extends sph_test_arith;
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    // Operand triples (vs2, vs1, vd) at the start of the groups
+    function void preload_corners(int sew, longint unsigned a, longint unsigned b,
+                                  longint unsigned c);
+      longint unsigned av[$];
+      longint unsigned bv[$];
+      longint unsigned cv[$];
+      if (sew == 64) begin
+        // Subnormal ties, tiny after rounding, overflow, underflow, signed zeros, NaN payloads
+        av = '{64'h1E68_0000_0000_0000, 64'h1E74_0000_0000_0000, 64'h9E60_0000_0000_0000,
+               64'h7FEF_FFFF_FFFF_FFFF, 64'h0100_0000_0000_0000, 64'h8000_0000_0000_0000,
+               64'h7FF0_0000_0000_0000, 64'h7FF0_0000_0000_0123, 64'h3FF0_0000_0040_0000,
+               64'h3FF0_0000_0000_0000, 64'h7FF8_0000_0000_0456, 64'h000F_FFFF_FFFF_FFFF};
+        bv = '{64'h1E60_0000_0000_0000, 64'h1E60_0000_0000_0000, 64'h1E50_0000_0000_0000,
+               64'h4000_0000_0000_0000, 64'h0100_0000_0000_0000, 64'h3FF0_0000_0000_0000,
+               64'h0000_0000_0000_0000, 64'h3FF0_0000_0000_0000, 64'h3FEF_FFFF_FF80_0000,
+               64'h3FF0_0000_0000_0000, 64'h3FF0_0000_0000_0000, 64'h3FF0_0000_0000_0000};
+        cv = '{64'h0000_0000_0000_0000, 64'h0000_0000_0000_0001, 64'h0010_0000_0000_0000,
+               64'h0000_0000_0000_0000, 64'h8000_0000_0000_0000, 64'h0000_0000_0000_0000,
+               64'h7FF8_0000_0000_0789, 64'h3FF0_0000_0000_0000, 64'hBFF0_0000_0000_0000,
+               64'hBFF0_0000_0000_0000, 64'hFFF0_0000_0000_0000, 64'h0000_0000_0000_0001};
+      end else begin
+        av = '{32'h1A40_0000, 32'h1AA0_0000, 32'h9A80_0000, 32'h7F7F_FFFF, 32'h0C00_0000,
+               32'h8000_0000, 32'h7F80_0000, 32'h7F80_0123, 32'h3F80_0001, 32'h3F80_0000,
+               32'h7FC0_0456, 32'h007F_FFFF};
+        bv = '{32'h1A80_0000, 32'h1A80_0000, 32'h1A00_0000, 32'h4000_0000, 32'h0C00_0000,
+               32'h3F80_0000, 32'h0000_0000, 32'h3F80_0000, 32'h3FC0_0000, 32'h3F80_0000,
+               32'h3F80_0000, 32'h3F80_0000};
+        cv = '{32'h0000_0000, 32'h0000_0001, 32'h0080_0000, 32'h0000_0000, 32'h8000_0000,
+               32'h0000_0000, 32'h7FC0_0789, 32'h3F80_0000, 32'h0000_0000, 32'hBF80_0000,
+               32'hFF80_0000, 32'h0000_0001};
+      end
+      foreach (av[i]) begin
+        preload_elem(a + i * (sew / 8), sew, av[i]);
+        preload_elem(b + i * (sew / 8), sew, bv[i]);
+        preload_elem(c + i * (sew / 8), sew, cv[i]);
+      end
+    endfunction
+
+    // One instruction of the FP set, chosen by number
+    function void add_fp(int op, int vd, int va, int vb, bit vm, longint unsigned scalar, int frm);
+      case (op)
+        0: add(0, rvv::vfmul_vv(vd, va, vb, vm), 0, 0, 0, frm);
+        1: add(0, rvv::vfmul_vf(vd, va, 15, vm), 0, 0, scalar, frm);
+        2: add(0, rvv::vfmacc_vv(vd, vb, va, vm), 0, 0, 0, frm);
+        3: add(0, rvv::vfmacc_vf(vd, 15, va, vm), 0, 0, scalar, frm);
+        4: add(0, rvv::vfnmacc_vv(vd, vb, va, vm), 0, 0, 0, frm);
+        5: add(0, rvv::vfnmacc_vf(vd, 15, va, vm), 0, 0, scalar, frm);
+        6: add(0, rvv::vfmsac_vv(vd, vb, va, vm), 0, 0, 0, frm);
+        7: add(0, rvv::vfmsac_vf(vd, 15, va, vm), 0, 0, scalar, frm);
+        8: add(0, rvv::vfnmsac_vv(vd, vb, va, vm), 0, 0, 0, frm);
+        9: add(0, rvv::vfnmsac_vf(vd, 15, va, vm), 0, 0, scalar, frm);
+        10: add(0, rvv::vfmadd_vv(vd, vb, va, vm), 0, 0, 0, frm);
+        11: add(0, rvv::vfmadd_vf(vd, 15, va, vm), 0, 0, scalar, frm);
+        12: add(0, rvv::vfnmadd_vv(vd, vb, va, vm), 0, 0, 0, frm);
+        13: add(0, rvv::vfnmadd_vf(vd, 15, va, vm), 0, 0, scalar, frm);
+        14: add(0, rvv::vfmsub_vv(vd, vb, va, vm), 0, 0, 0, frm);
+        15: add(0, rvv::vfmsub_vf(vd, 15, va, vm), 0, 0, scalar, frm);
+        16: add(0, rvv::vfnmsub_vv(vd, vb, va, vm), 0, 0, 0, frm);
+        17: add(0, rvv::vfnmsub_vf(vd, 15, va, vm), 0, 0, scalar, frm);
+        18: add(0, rvv::vfcvt_xu_f_v(vd, va, vm), 0, 0, 0, frm);
+        19: add(0, rvv::vfcvt_x_f_v(vd, va, vm), 0, 0, 0, frm);
+        20: add(0, rvv::vfcvt_f_xu_v(vd, va, vm), 0, 0, 0, frm);
+        21: add(0, rvv::vfcvt_f_x_v(vd, va, vm), 0, 0, 0, frm);
+        22: add(0, rvv::vfcvt_rtz_xu_f_v(vd, va, vm), 0, 0, 0, frm);
+        23: add(0, rvv::vfcvt_rtz_x_f_v(vd, va, vm), 0, 0, 0, frm);
+        24: add(0, rvv::vfmin_vv(vd, va, vb, vm), 0, 0, 0, frm);
+        25: add(0, rvv::vfmin_vf(vd, va, 15, vm), 0, 0, scalar, frm);
+        26: add(0, rvv::vfmax_vv(vd, va, vb, vm), 0, 0, 0, frm);
+        27: add(0, rvv::vfmax_vf(vd, va, 15, vm), 0, 0, scalar, frm);
+        28: add(0, rvv::vfsgnj_vv(vd, va, vb, vm), 0, 0, 0, frm);
+        29: add(0, rvv::vfsgnj_vf(vd, va, 15, vm), 0, 0, scalar, frm);
+        30: add(0, rvv::vfsgnjn_vv(vd, va, vb, vm), 0, 0, 0, frm);
+        31: add(0, rvv::vfsgnjn_vf(vd, va, 15, vm), 0, 0, scalar, frm);
+        32: add(0, rvv::vfsgnjx_vv(vd, va, vb, vm), 0, 0, 0, frm);
+        33: add(0, rvv::vfsgnjx_vf(vd, va, 15, vm), 0, 0, scalar, frm);
+        34: add(0, rvv::vfclass_v(vd, va, vm), 0, 0, 0, frm);
+        default: add(0, rvv::vfmv_v_f(vd, 15), 0, 0, scalar, frm);
+      endcase
+    endfunction
+
+    function void add_config(int sew, int lmul, longint unsigned src);
+      longint unsigned bytes = group_bytes(lmul);
+      longint unsigned full = vlmax(sew, lmul);
+      longint unsigned vl = full - $urandom_range(5, 1);
+      int va = 8;
+      int vb = 16;
+      int vd = 24;
+      sph_tb_log::info($sformatf("FP forms at SEW %0d LMUL %0d, vl %0d", sew, lmul, vl));
+      preload_corner_fp(src, sew, 3 * full);
+      preload_corners(sew, src, src + bytes, src + 2 * bytes);
+      add(0, rvv::vsetvli(5, 10, sew, lmul), full);
+      add(0, rvv::vle(sew, va, 11), src);
+      add(0, rvv::vle(sew, vb, 11), src + bytes);
+      add(0, rvv::vsetvli(5, 10, sew, lmul), vl);
+
+      // Every op in every rounding mode, reloading the accumulator each time
+      for (int op = 0; op < 36; op++) begin
+        for (int frm = 0; frm < 5; frm++) begin
+          bit vm = $urandom_range(1, 0);
+          if (op >= 24 && frm != op % 5) continue;
+          add(0, rvv::vle(sew, vd, 11), src + 2 * bytes);
+          add_fp(op, vd, va, vb, vm, fp_scalar(sew), frm);
+          keep(sew, vd, vl);
+        end
+      end
+
+      // Each corner element alone, so that its flags are checked by themselves
+      for (int elem = 0; elem < 12; elem++) begin
+        for (int op = 0; op < 24; op += 2) begin
+          int frm = (op / 2 + elem) % 5;
+          add(0, rvv::vsetvli(5, 10, sew, lmul), elem + 1);
+          add(0, rvv::vle(sew, vd, 11), src + 2 * bytes);
+          add(0, rvv::csrwi(CsrVstart, elem));
+          add_fp(op, vd, va, vb, 1'b1, 0, frm);
+          add(0, rvv::vse(sew, vd, 13), out);
+          out += 64'h80;
+        end
+      end
+    endfunction
+
+    virtual function void build();
+      longint unsigned base = ctx_base(0);
+      use_ctx(0, base, base + WinSize);
+      start_results(base);
+      add_mask(base);
+      add_config(64, 1, base + 64'h1000);
+      add_config(32, 1, base + 64'h4000);
+      add_config(64, 2, base + 64'h8000);
+      add_config(32, 4, base + 64'h1_0000);
+      add_dump(0, base + WinSize - dump_bytes());
+    endfunction
+  endclass
+
+  // vle, vfmacc.vv and vse at every LMUL, then dependent chains across the classes
+  class sph_test_chain_fmacc extends sph_test_arith;
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    function void add_axpy(int sew, int lmul, longint unsigned src);
+      longint unsigned bytes = group_bytes(lmul);
+      longint unsigned full = vlmax(sew, lmul);
+      sph_tb_log::info($sformatf("vfmacc loop at SEW %0d LMUL %0d", sew, lmul));
+      preload_fp(src, sew, 4 * full);
+      add(0, rvv::vsetvli(5, 10, sew, lmul), full);
+      add(0, rvv::vle(sew, 8, 11), src);
+      for (int step = 0; step < 3; step++) begin
+        add(0, rvv::vle(sew, 16, 11), src + (1 + step) * bytes);
+        add(0, rvv::vle(sew, 24, 11), src + (2 + step % 2) * bytes);
+        add(0, rvv::vfmacc_vv(24, 8, 16), 0, 0, 0, step);
+        add(0, rvv::vse(sew, 24, 13), out);
+        out += bytes;
+      end
+    endfunction
+
+    // Each instruction reads the one before it
+    function void add_chain(int sew, int lmul, longint unsigned src);
+      longint unsigned bytes = group_bytes(lmul);
+      longint unsigned full = vlmax(sew, lmul);
+      int a = 8;
+      int b = 16;
+      int c = 24;
+      sph_tb_log::info($sformatf("dependent chain at SEW %0d LMUL %0d", sew, lmul));
+      preload_fp(src, sew, 2 * full);
+      add(0, rvv::vsetvli(5, 10, sew, lmul), full);
+      add(0, rvv::vle(sew, a, 11), src);
+      add(0, rvv::vle(sew, b, 11), src + bytes);
+      add(0, rvv::vfmul_vv(c, a, b), 0, 0, 0, 0);
+      add(0, rvv::vfmacc_vv(c, a, c), 0, 0, 0, 4);
+      add(0, rvv::vfadd_vv(b, c, a), 0, 0, 0, 1);
+      add(0, rvv::vfcvt_x_f_v(a, b), 0, 0, 0, 2);
+      add(0, rvv::vsll_vi(a, a, 3));
+      add(0, rvv::vmul_vv(c, a, a));
+      add(0, rvv::vmacc_vx(c, 14, a), 64'h1234_5678);
+      add(0, rvv::vmax_vv(b, c, a));
+      add(0, rvv::vid_v(a, 1'b0));
+      add(0, rvv::vadd_vv(b, b, a));
+      add(0, rvv::vfcvt_f_x_v(c, b), 0, 0, 0, 3);
+      add(0, rvv::vfmin_vf(a, c, 15), 0, 0, fp_scalar(sew));
+      add(0, rvv::vfsgnjx_vv(b, a, c));
+      add(0, rvv::vmv_v_v(c, b));
+      add(0, rvv::vfnmsub_vv(c, b, a), 0, 0, 0, 0);
+      add(0, rvv::vfclass_v(a, c));
+      add(0, rvv::vsrl_vv(b, c, a));
+      add(0, rvv::vse(sew, c, 13), out);
+      add(0, rvv::vse(sew, b, 13), out + bytes);
+      out += 2 * bytes;
+    endfunction
+
+    virtual function void build();
+      longint unsigned base = ctx_base(0);
+      use_ctx(0, base, base + WinSize);
+      start_results(base);
+      add_mask(base);
+      for (int lmul = 1; lmul <= 8; lmul *= 2) begin
+        add_axpy(64, lmul, base + 64'h1000);
+        add_axpy(32, lmul, base + 64'h1000);
+      end
+      add_chain(64, 1, base + 64'h1000);
+      add_chain(32, 2, base + 64'h1000);
+      add_chain(64, 8, base + 64'h1000);
+      add_chain(32, 8, base + 64'h1000);
+      add_dump(0, base + WinSize - dump_bytes());
+    endfunction
+  endclass
+
+  // Random streams with the extended arithmetic subset on every context
+  class sph_test_random_arith extends sph_test_random_stream;
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+      arith_extended_legal = 1;
+    endfunction
+  endclass
+
   // Test names
   function automatic sph_tb_test sph_tests_create(string name, virtual sph_tb_if vif);
     sph_test_main main_test;
@@ -1404,6 +1775,10 @@ package sph_tests_pkg;
     sph_test_flush_store flush_store;
     sph_test_fault_younger_vset fault_younger_vset;
     sph_test_multi_ctx_faults multi_ctx_faults;
+    sph_test_int_ops int_ops;
+    sph_test_fp_ops fp_ops;
+    sph_test_chain_fmacc chain_fmacc;
+    sph_test_random_arith random_arith;
     case (name)
       "main_e64_m1": begin
         main_test = new(name, vif, 64, 1);
@@ -1504,6 +1879,22 @@ package sph_tests_pkg;
       "multi_ctx_window_faults": begin
         multi_ctx_faults = new(name, vif);
         return multi_ctx_faults;
+      end
+      "int_ops": begin
+        int_ops = new(name, vif);
+        return int_ops;
+      end
+      "fp_ops": begin
+        fp_ops = new(name, vif);
+        return fp_ops;
+      end
+      "chain_fmacc": begin
+        chain_fmacc = new(name, vif);
+        return chain_fmacc;
+      end
+      "random_arith": begin
+        random_arith = new(name, vif);
+        return random_arith;
       end
       default: return null;
     endcase
