@@ -24,86 +24,99 @@ Directed tests
 .. list-table::
    :header-rows: 1
 
+   * - Test
+     - Case
+   * - ``main_e64_m1``, ``main_e64_m8``, ``main_e32_m1``, ``main_e32_m8``
+     - vsetvli, vle issued early, vadd.vv, vfadd.vv, vse at LMUL 1 and 8,
+       SEW 64 and 32
+   * - ``alu_forms``
+     - Every integer and FP operation of the subset in every form
+   * - ``partial_vl``
+     - vl below VLMAX and not a multiple of a row, tail undisturbed
+   * - ``strided``
+     - vlse64 with positive, negative and zero stride
+   * - ``mv_x_s``, ``mv_x_s_vl0``
+     - vmv.x.s to the core, also with vl = 0
+   * - ``masked_add``
+     - A masked vadd.vv with v0 loaded from memory
+   * - ``vector_csr``
+     - Reads of vl, vtype, vlenb and a vstart write used by the next
+       instruction
+   * - ``illegal_trap``
+     - Illegal instruction, discarded younger instructions,
+       trap-acknowledge, continue
+   * - ``window_fault``
+     - vle64 faulting mid-vector on the window, resumed from vstart
+   * - ``load_bus_error``
+     - SLVERR and DECERR on R in the middle of a unit-stride and a strided
+       load, trap at the lowest element of the line, resumed
+   * - ``fault_with_younger_vset``
+     - A load faulting at element 100 with a younger vsetvli already
+       accepted, resumed with the vtype the trap left
+   * - ``multi_ctx_window_faults``
+     - Every context faults once at a different element while the others
+       keep running
+   * - ``stale_read_two_flushes``
+     - An early read held on AXI across two flushes of its context, then a
+       store and a reload of the same line
+   * - ``flush_keeps_committed_store``
+     - A committed store waiting for a long B survives a flush, a later load
+       sees its data, and a FENCE completes only after the B
+   * - ``store_slverr``
+     - SLVERR on B after commit: error output, error status and store_err
+   * - ``all_ctx``
+     - Every context runs the main path at once on disjoint windows
+   * - ``random_stream``
+     - Random streams of the supported subset on every context against the
+       reference model
+   * - ``reset_idle``, ``reset_mid_traffic``
+     - Reset alone and in the middle of traffic on every interface, every
+       ready and valid output low during reset, an access on every port in
+       the first cycle after reset
+   * - ``disabled_ctx``
+     - A disabled context never accepts an instruction
+   * - ``regmap``
+     - Every register's reset value, read and write with byte strobes,
+       RW1C, and PSLVERR on unmapped addresses and refused writes
+
+The register header is checked against the register table of the
+interface guide by ``dv/tests/check_regs_header.py``.
+
+Planned tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+
    * - Area
      - Case
-     - State
-   * - Main path
-     - vsetvli, vle64 issued early, vadd.vv, vfadd.vv, vse64 at LMUL 1 and 8,
-       SEW 64 and 32, vl below VLMAX
-     - In the suite
-   * - Sorter
-     - vlse64 with positive, negative and zero stride
-     - In the suite
-   * - Cross-lane
-     - vmv.x.s to the core, a masked vadd.vv with v0 distribution
-     - In the suite
-   * - Cross-lane
-     - vmv.x.s with vl = 0 returns element 0
-     - In the suite
-   * - CSRs
-     - Reads of vl, vtype, vlenb, a vstart write used by the next
-       instruction
-     - In the suite
-   * - Traps
-     - Illegal instruction, trap-acknowledge, continue
-     - In the suite
-   * - Traps
-     - vle64 faulting mid-vector on the window, resumed from vstart
-     - In the suite
-   * - Errors
-     - SLVERR on B after commit: error output and store_err flag
-     - In the suite
-   * - Contexts
-     - Every context runs the main path at once on disjoint windows
-     - In the suite
-   * - Random
-     - Random streams of the supported subset against the reference model
-     - In the suite
    * - Traps
      - Gather faulting mid-vector with a younger vsetvl in flight, resumed
        from vstart
-     - Planned (gathers)
-   * - Ordering
-     - Committed vse64 waiting on a long B, illegal trap, vle64 of the same
-       address after trap-acknowledge
-     - Planned
    * - Ordering
      - Scatter duplicates across sorter groups and micro-ops at LMUL 8 with
-       writes completed out of order, 16-way identical-index scatter
-     - Planned (scatters)
+       writes completed out of order, and a 16-way identical-index scatter
    * - Ordering
      - Scatter fed by a slow FMA followed by a gather of the same table at
        LMUL 8, beside another context's strided loads, which must not stall
-     - Planned (indexed accesses)
    * - Ordering
-     - All-masked indexed store produces no traffic
-     - Planned (indexed stores)
+     - An all-masked indexed store produces no traffic
    * - Faults
      - vle64ff with SLVERR and DECERR mid-vector and at element 0, and with
        window faults
-     - Planned (fault-only-first)
    * - Registers
      - vredsum.vs with vd inside the vs2 group at LMUL 4, masked compares
        and reductions writing v0
-     - Planned (reductions, compares)
    * - Cross-lane
      - vcpop.m returns 0 and vfirst.m returns -1 at vl = 0
-     - Planned
    * - Isolation
      - A context's FP32 vfredosum beside another context's masked LMUL 8
        vadd.vv, whose latency is checked against the stated bound
-     - Planned (reductions)
    * - Isolation
      - Three contexts leave the shared register pool full of architectural
        state and go idle, and a fourth runs the throughput loop
-     - Planned
    * - Isolation
      - Two contexts run SpMV with small minimums under full early issue
-     - Planned (gathers)
-   * - Reset
-     - Reset alone, in mid-traffic on every interface, and an access on
-       every port in the first cycle after reset
-     - Planned
 
 Targets
 -------
