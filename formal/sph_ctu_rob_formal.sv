@@ -261,7 +261,7 @@ module sph_ctu_rob_formal
 
       for (int e = 0; e < RobEntries; e++) begin
         offset = rob_idx_t'(e) - head_q;
-        prev = rob_idx_t'(e) - rob_idx_t'(1);
+        prev   = rob_idx_t'(e) - rob_idx_t'(1);
         if (CountW'(offset) < count_q) begin
           assert (u_dut.info_q[e].vd == commit_seq_q + seq_t'(offset));
           assert (u_dut.state_q[e].trap == (illegal_q[e] || fault_q[e]));

@@ -46,7 +46,7 @@ module sph_isc_props
                           (slots[j].elem == group.elems[i].elem));
       end
       if (group.elems[i].valid) ok &= (in_count == out_count);
-      in_count = 0;
+      in_count  = 0;
       out_count = 0;
       for (int j = 0; j < SorterWidth; j++) begin
         in_count += int'(slots[j].valid && (slots[j].addr == slots[i].addr) &&
@@ -113,11 +113,13 @@ module sph_isc_props
       (isc_lsq_o.epoch == last_group.epoch) && (isc_lsq_o.store == last_group.store) &&
       (isc_lsq_o.tag == last_group.tag) && (isc_lsq_o.eew64 == last_group.eew64));
   a_group_elements :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      isc_lsq_valid_o |-> same_elements(last_group, isc_lsq_o.slots));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) isc_lsq_valid_o |-> same_elements(
+      last_group, isc_lsq_o.slots
+  ));
   a_line_head_exact :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      isc_lsq_valid_o |-> heads_exact(isc_lsq_o.slots));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) isc_lsq_valid_o |-> heads_exact(
+      isc_lsq_o.slots
+  ));
 
 endmodule
 

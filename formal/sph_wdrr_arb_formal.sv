@@ -10,13 +10,13 @@ module sph_wdrr_arb_formal #(
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [N-1:0]              req_i,
-    input logic [N-1:0]              wait_i,
-    input logic [N-1:0][  CostW-1:0] cost_i,
-    input logic [N-1:0][WeightW-1:0] weight_i,
-    input logic [N-1:0][CreditW-1:0] burst_i,
-    input logic                      advance_i,
-    input logic [$clog2(N > 1 ? N : 2)-1:0] watched_i
+    input logic [                    N-1:0]              req_i,
+    input logic [                    N-1:0]              wait_i,
+    input logic [                    N-1:0][  CostW-1:0] cost_i,
+    input logic [                    N-1:0][WeightW-1:0] weight_i,
+    input logic [                    N-1:0][CreditW-1:0] burst_i,
+    input logic                                          advance_i,
+    input logic [$clog2(N > 1 ? N : 2)-1:0]              watched_i
 );
 
   localparam int IdxW = $clog2(N > 1 ? N : 2);
@@ -70,7 +70,7 @@ module sph_wdrr_arb_formal #(
   end
 
   // Count the cycles the watched request waits, except those stalled by the consumer
-  assign taken = grant[watched_i] && advance_i;
+  assign taken   = grant[watched_i] && advance_i;
   assign counted = req_i[watched_i] && !taken && (advance_i || !grant_valid);
 
   always_ff @(posedge clk_i) begin

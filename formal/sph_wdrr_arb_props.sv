@@ -13,13 +13,13 @@ module sph_wdrr_arb_props #(
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [N-1:0]                      req_i,
-    input logic [N-1:0][  CostW-1:0]         cost_i,
-    input logic [N-1:0][WeightW-1:0]         weight_i,
-    input logic [N-1:0]                      grant_o,
-    input logic                              grant_valid_o,
-    input logic [$clog2(N > 1 ? N : 2)-1:0] grant_idx_o,
-    input logic                              advance_i
+    input logic [                    N-1:0]              req_i,
+    input logic [                    N-1:0][  CostW-1:0] cost_i,
+    input logic [                    N-1:0][WeightW-1:0] weight_i,
+    input logic [                    N-1:0]              grant_o,
+    input logic                                          grant_valid_o,
+    input logic [$clog2(N > 1 ? N : 2)-1:0]              grant_idx_o,
+    input logic                                          advance_i
 );
 
   localparam int AccW = CreditW + 2;
