@@ -90,6 +90,18 @@ module sph_lsq
   rd_req_t [NumCtx-1:0] req;
   logic [NumCtx-1:0][NumPorts-1:0] req_ready;
 
+  // Strided groups through the sorter
+  logic [NumCtx-1:0] grp_valid;
+  isc_in_t [NumCtx-1:0] grp;
+  logic [NumCtx-1:0] grp_ready;
+  logic [NumCtx-1:0] srt_valid;
+  logic [NumCtx-1:0] srt_cnt_valid;
+  moq_idx_t [NumCtx-1:0] srt_cnt_moq;
+  uop_idx_t [NumCtx-1:0] srt_cnt_uop;
+  logic [CtxIdxW-1:0] sort_last_q;
+  logic sort_found;
+  logic [CtxIdxW-1:0] sort_sel;
+
   // Read ports
   logic [NumPorts-1:0][NumCtx-1:0] port_req_valid;
   rd_req_t [NumPorts-1:0][NumCtx-1:0] port_req;
@@ -183,6 +195,9 @@ module sph_lsq
         .ag_cnt_valid_i  (ag_cnt_valid[c]),
         .ag_cnt_uop_i    (ag_cnt_uop[c]),
         .ag_cnt_beats_i  (ag_cnt_beats[c]),
+        .srt_cnt_valid_i (srt_cnt_valid[c]),
+        .srt_cnt_moq_i   (srt_cnt_moq[c]),
+        .srt_cnt_uop_i   (srt_cnt_uop[c]),
         .look_moq_i      (ctx_look_moq[c]),
         .look_uop_i      (ctx_look_uop[c]),
         .look_info_o     (ctx_look_info[c]),
@@ -229,10 +244,21 @@ module sph_lsq
         .ag_cnt_valid_o (ag_cnt_valid[c]),
         .ag_cnt_uop_o   (ag_cnt_uop[c]),
         .ag_cnt_beats_o (ag_cnt_beats[c]),
+        .grp_valid_o    (grp_valid[c]),
+        .grp_o          (grp[c]),
+        .grp_ready_i    (grp_ready[c]),
+        .srt_valid_i    (srt_valid[c]),
+        .srt_i          (isc_lsq_i),
+        .srt_cnt_valid_o(srt_cnt_valid[c]),
+        .srt_cnt_moq_o  (srt_cnt_moq[c]),
+        .srt_cnt_uop_o  (srt_cnt_uop[c]),
         .req_valid_o    (req_valid[c]),
         .req_o          (req[c]),
         .req_ready_i    (req_ready[c])
     );
+
+    assign grp_ready[c] = isc_lsq_ready_i && sort_found && (sort_sel == CtxIdxW'(c));
+    assign srt_valid[c] = isc_lsq_valid_i && (isc_lsq_i.ctx == ctx_t'(c)) && !ctx_flush[c];
 
     for (genvar p = 0; p < NumPorts; p++) begin : gen_link
       assign port_req_valid[p][c] = req_valid[c][p];
@@ -261,6 +287,7 @@ module sph_lsq
         .rst_ni     (rst_ni),
         .cfg_i      (cfg_all_ctx_i),
         .epoch_i    (ctu_all_epoch_i),
+        .flush_i    (ctx_flush),
         .req_valid_i(port_req_valid[p]),
         .req_i      (port_req[p]),
         .req_ready_o(port_req_ready[p]),
@@ -371,8 +398,8 @@ module sph_lsq
     rpt_grant = '0;
     found = 1'b0;
     for (int k = 1; k <= NumCtx; k++) begin
-      int c;
-      c = (int'(rpt_last_q) + k) % NumCtx;
+      logic [CtxIdxW-1:0] c;
+      c = rpt_last_q + CtxIdxW'(k);
       if (!found && rpt_valid[c]) begin
         rpt_grant[c] = 1'b1;
         found = 1'b1;
@@ -421,10 +448,42 @@ module sph_lsq
     for (int p = 0; p < NumPorts; p++) lsq_cfg_mem_stall_o |= port_stall[p];
   end
 
-  // Fault-only-first loads and the sorter are not used yet
-  assign lsq_issue_fof_o = '0;
-  assign lsq_isc_valid_o = 1'b0;
-  assign lsq_isc_o = '0;
+  // Pick a context for the sorter, round robin
+  // A context offers a group only while its buffer behind the sorter has room for it.
+  always_comb begin
+    sort_found = 1'b0;
+    sort_sel   = '0;
+    for (int k = 1; k <= NumCtx; k++) begin
+      logic [CtxIdxW-1:0] c;
+      c = sort_last_q + CtxIdxW'(k);
+      if (!sort_found && grp_valid[c]) begin
+        sort_found = 1'b1;
+        sort_sel   = c;
+      end
+    end
+  end
+
+  always_comb begin
+    lsq_isc_o = grp[sort_sel];
+    lsq_isc_o.ctx = ctx_t'(sort_sel);
+  end
+
+  assign lsq_isc_valid_o = sort_found;
+
+  // The buffers behind the sorter always have room, so sorted groups never wait
   assign lsq_isc_ready_o = 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sort_last_q <= CtxIdxW'(NumCtx - 1);
+    end else if (lsq_isc_valid_o && isc_lsq_ready_i) begin
+      sort_last_q <= sort_sel;
+    end
+  end
+
+  // Masks and fault-only-first loads are not built yet
+  logic unused_mask;
+  assign unused_mask = ^xlu_all_mask_i;
+  assign lsq_issue_fof_o = '0;
 
 endmodule

@@ -55,7 +55,7 @@ module sph_lsq_drain
   uop_idx_t uop_q;
   st_info_t info_q;
   addr_t cur_q;
-  addr_t last_q;
+  logic [15:6] last_q;
   logic [1:0] beats_m1_q;
   logic [1:0] beat_q;
   logic burst_last_q;
@@ -107,7 +107,7 @@ module sph_lsq_drain
   always_comb begin
     logic [9:0] lines_left;
     logic [1:0] room;
-    lines_left = last_q[15:6] - cur_q[15:6];
+    lines_left = last_q - cur_q[15:6];
     room = 2'd3 - cur_q[7:6];
     burst_beats_m1 = (lines_left < 10'(room)) ? lines_left[1:0] : room;
     burst_last = (lines_left == 10'(burst_beats_m1));
@@ -233,7 +233,7 @@ module sph_lsq_drain
             if (!merge_free) state_q <= DrIdle;
           end else begin
             cur_q   <= (info_q.base + addr_t'(uop_lo)) & ~(addr_t'(LineBytes) - 1'b1);
-            last_q  <= (info_q.base + addr_t'(uop_hi) - 1'b1) & ~(addr_t'(LineBytes) - 1'b1);
+            last_q  <= 10'((info_q.base + addr_t'(uop_hi) - 1'b1) >> 6);
             state_q <= DrOpen;
           end
         end

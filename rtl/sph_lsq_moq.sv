@@ -40,6 +40,9 @@ module sph_lsq_moq
     input  logic                                        ag_cnt_valid_i,
     input  uop_idx_t                                    ag_cnt_uop_i,
     input  logic      [           2:0]                  ag_cnt_beats_i,
+    input  logic                                        srt_cnt_valid_i,
+    input  moq_idx_t                                    srt_cnt_moq_i,
+    input  uop_idx_t                                    srt_cnt_uop_i,
 
     // Return crossbar
     input  moq_idx_t      [NumPorts-1:0] look_moq_i,
@@ -202,18 +205,19 @@ module sph_lsq_moq
   addr_t b_hi;
   logic [AddrW:0] b_room;
   logic [3:0] b_nlive;
+  mem_desc_t b_desc;
+  assign b_desc = desc_q[b_idx_q];
   always_comb begin
-    mem_desc_t d;
     int shift;
     logic [VlW:0] vl_up;
-    d = desc_q[b_idx_q];
-    shift = d.eew64 ? 3 : 2;
-    b_lo = d.base + (addr_t'(d.vstart) << shift);
-    b_hi = d.base + (addr_t'(d.vl) << shift);
-    b_room = {1'b0, cfg_i.win_bound} - {1'b0, d.base};
-    vl_up = {1'b0, d.vl} + (VlW + 1)'((1 << epr_log(d.eew64)) - 1);
-    if (d.vl > d.vstart) begin
-      b_nlive = 4'((vl_up >> epr_log(d.eew64)) - ((VlW + 1)'(d.vstart) >> epr_log(d.eew64)));
+    shift  = b_desc.eew64 ? 3 : 2;
+    b_lo   = b_desc.base + (addr_t'(b_desc.vstart) << shift);
+    b_hi   = b_desc.base + (addr_t'(b_desc.vl) << shift);
+    b_room = {1'b0, cfg_i.win_bound} - {1'b0, b_desc.base};
+    vl_up  = {1'b0, b_desc.vl} + (VlW + 1)'((1 << epr_log(b_desc.eew64)) - 1);
+    if (b_desc.vl > b_desc.vstart) begin
+      b_nlive = 4'((vl_up >> epr_log(b_desc.eew64)) -
+                   ((VlW + 1)'(b_desc.vstart) >> epr_log(b_desc.eew64)));
     end else begin
       b_nlive = '0;
     end
@@ -223,20 +227,20 @@ module sph_lsq_moq
   vl_t c_wf;
   logic c_mis;
   logic [N-1:0] c_block;
+  mem_desc_t c_desc;
+  assign c_desc = desc_q[c_idx_q];
   always_comb begin
-    mem_desc_t d;
     int shift;
     logic [AddrW:0] limit;
-    d = desc_q[c_idx_q];
-    shift = d.eew64 ? 3 : 2;
-    c_mis = d.eew64 ? (d.base[2:0] != '0) : (d.base[1:0] != '0);
+    shift = c_desc.eew64 ? 3 : 2;
+    c_mis = c_desc.eew64 ? (c_desc.base[2:0] != '0) : (c_desc.base[1:0] != '0);
     limit = c_room_q[AddrW] ? '0 : (c_room_q >> shift);
-    c_wf = d.vl;
-    if (d.mode == MemUnit && d.vl > d.vstart) begin
+    c_wf  = c_desc.vl;
+    if (c_desc.mode == MemUnit && c_desc.vl > c_desc.vstart) begin
       if (c_mis || (c_lo_q < cfg_i.win_base)) begin
-        c_wf = d.vstart;
-      end else if (limit < (AddrW + 1)'(d.vl)) begin
-        c_wf = (limit > (AddrW + 1)'(d.vstart)) ? vl_t'(limit) : d.vstart;
+        c_wf = c_desc.vstart;
+      end else if (limit < (AddrW + 1)'(c_desc.vl)) begin
+        c_wf = (limit > (AddrW + 1)'(c_desc.vstart)) ? vl_t'(limit) : c_desc.vstart;
       end
     end
     c_block = '0;
@@ -245,7 +249,7 @@ module sph_lsq_moq
         if (desc_q[j].mode == MemFence) begin
           c_block[j] = 1'b1;
         end else if (desc_q[j].store) begin
-          if (d.mode != MemUnit || desc_q[j].mode != MemUnit) begin
+          if (c_desc.mode != MemUnit || desc_q[j].mode != MemUnit) begin
             c_block[j] = 1'b1;
           end else if ((c_lo_q < hi_q[j]) && (lo_q[j] < c_hi_q)) begin
             c_block[j] = 1'b1;
@@ -469,6 +473,9 @@ module sph_lsq_moq
           if (ag_cnt_valid_i && ag_ptr_i[MoqW-1:0] == MoqW'(j) && ag_cnt_uop_i == UopW'(u)) begin
             count = count + LineCntW'(ag_cnt_beats_i);
           end
+          if (srt_cnt_valid_i && srt_cnt_moq_i == MoqW'(j) && srt_cnt_uop_i == UopW'(u)) begin
+            count = count + 1'b1;
+          end
           for (int p = 0; p < NumPorts; p++) begin
             if (line_done_i[p].valid && line_done_i[p].moq == MoqW'(j)
                 && line_done_i[p].uop == UopW'(u) && line_done_i[p].epoch == desc_q[j].epoch) begin
@@ -600,5 +607,9 @@ module sph_lsq_moq
       endcase
     end
   end
+
+  // Fields that the queue does not read
+  logic unused_fields;
+  assign unused_fields = ^{cfg_i, commit_i, disp_uop_i, b_desc, c_desc, wk_desc};
 
 endmodule

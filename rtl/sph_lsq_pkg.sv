@@ -19,14 +19,29 @@ package sph_lsq_pkg;
   localparam int WrTrkCntW = $clog2(NumWrTrk + 1);
   localparam int SdbCntW = $clog2(NumSdbSlots + 1);
   localparam int ReqFifoDepth = 2;
+  localparam int SortBufDepth = 2;
+  localparam int GroupIdxW = $clog2(SorterWidth);
+  localparam int WordIdxW = $clog2(LineWords);
 
   typedef logic [UopW-1:0] uop_idx_t;
   typedef logic [MoqPtrW-1:0] moq_ptr_t;
   typedef logic signed [OfsW-1:0] ofs_t;
   typedef logic [ArIdW-1:0] rd_trk_t;
   typedef logic [AwIdW-1:0] wr_trk_t;
+  typedef logic [GroupIdxW-1:0] group_idx_t;
+  typedef logic [WordIdxW-1:0] word_idx_t;
+  typedef word_idx_t [SorterWidth-1:0] word_map_t;
+
+  // Sorter tag of a strided load group
+  typedef struct packed {
+    logic spare;
+    uop_idx_t uop;
+    moq_idx_t moq;
+  } group_tag_t;
 
   // Read burst request, context to read port
+  // A mapped request is one line that serves the elements elem to elem + count_m1, and words
+  // gives the line word of each element by its number modulo the sorter width.
   typedef struct packed {
     epoch_t epoch;
     moq_idx_t moq;
@@ -35,8 +50,10 @@ package sph_lsq_pkg;
     addr_t addr;
     logic [1:0] beats_m1;
     logic early;
-    logic single;
+    logic mapped;
     vl_t elem;
+    group_idx_t count_m1;
+    word_map_t words;
   } rd_req_t;
 
   // Dispatched load state seen by the return crossbar

@@ -9,6 +9,7 @@ module sph_lsq_rdport
 
     input ctx_cfg_t [NumCtx-1:0] cfg_i,
     input epoch_t   [NumCtx-1:0] epoch_i,
+    input logic     [NumCtx-1:0] flush_i,
 
     // Requests per context
     input  logic    [NumCtx-1:0] req_valid_i,
@@ -57,6 +58,8 @@ module sph_lsq_rdport
     vl_t elem_hi;
     ofs_t ofs;
     logic err;
+    logic mapped;
+    word_map_t words;
   } line_meta_t;
 
   // Request queues
@@ -77,8 +80,12 @@ module sph_lsq_rdport
   moq_idx_t [T-1:0] trk_moq_q;
   uop_idx_t [T-1:0] trk_uop_q;
   ofs_t [T-1:0] trk_ofs_q;
-  logic [T-1:0] trk_single_q;
+  logic [T-1:0] trk_mapped_q;
   vl_t [T-1:0] trk_elem_q;
+  group_idx_t [T-1:0] trk_count_m1_q;
+  ctx_t [T-1:0] trk_ctx_q;
+  logic [T-1:0] trk_live_q;
+  logic [T-1:0] trk_drop_q;
   logic [T-1:0] trk_ret_q;
   logic [T-1:0] trk_err_q;
   rd_trk_t [T-1:0][3:0] id_map_q;
@@ -106,6 +113,7 @@ module sph_lsq_rdport
   row_t row_q;
   logic [NumLg-1:0] acc_q;
   logic [LineW-1:0] ram_rdata;
+  word_map_t map_rdata;
   rd_trk_t r_trk;
 
   // Queue requests per context
@@ -222,16 +230,22 @@ module sph_lsq_rdport
   rd_trk_t pick_trk;
   logic free_push;
 
+  dq_entry_t [NumCtx-1:0] dq_head;
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      dq_entry_t head;
-      head = dq_q[c][dq_rd_q[c][ArIdW-1:0]];
-      cur_trk[c] = id_map_q[head.id][dq_beat_q[c]];
+      dq_head[c] = dq_q[c][dq_rd_q[c][ArIdW-1:0]];
+      cur_trk[c] = id_map_q[dq_head[c].id][dq_beat_q[c]];
       cur_valid[c] = (dq_rd_q[c] != dq_wr_q[c]) && trk_ret_q[cur_trk[c]];
-      cur_stale[c] = trk_epoch_q[cur_trk[c]] != epoch_i[c];
+      cur_stale[c] = trk_drop_q[cur_trk[c]];
       look_moq_o[c] = trk_moq_q[cur_trk[c]];
       look_uop_o[c] = trk_uop_q[cur_trk[c]];
-      xb_req[c] = cur_valid[c] && (cur_stale[c] || (look_info_i[c].disp && xb_credit));
+    end
+  end
+
+  // Request lines whose micro-op has been dispatched, and dropped lines at once
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      xb_req[c]  = cur_valid[c] && (cur_stale[c] || (look_info_i[c].disp && xb_credit));
       xb_cost[c] = 3'd1;
     end
   end
@@ -264,23 +278,25 @@ module sph_lsq_rdport
 
   // Describe the picked line
   line_meta_t pick_meta;
+  rd_info_t   pick_info;
   always_comb begin
-    rd_info_t info;
-    info = look_info_i[xb_grant_idx];
+    pick_info = look_info_i[xb_grant_idx];
     pick_meta.ctx = ctx_t'(xb_grant_idx);
     pick_meta.epoch = trk_epoch_q[pick_trk];
     pick_meta.moq = trk_moq_q[pick_trk];
     pick_meta.uop = trk_uop_q[pick_trk];
-    pick_meta.vd = info.vd;
-    pick_meta.eew64 = info.eew64;
+    pick_meta.vd = pick_info.vd;
+    pick_meta.eew64 = pick_info.eew64;
     pick_meta.ofs = trk_ofs_q[pick_trk];
     pick_meta.err = trk_err_q[pick_trk];
-    if (trk_single_q[pick_trk]) begin
+    pick_meta.mapped = trk_mapped_q[pick_trk];
+    pick_meta.words = '0;
+    if (trk_mapped_q[pick_trk]) begin
       pick_meta.elem_lo = trk_elem_q[pick_trk];
-      pick_meta.elem_hi = trk_elem_q[pick_trk] + 1'b1;
+      pick_meta.elem_hi = trk_elem_q[pick_trk] + vl_t'(trk_count_m1_q[pick_trk]) + 1'b1;
     end else begin
-      pick_meta.elem_lo = info.elem_lo;
-      pick_meta.elem_hi = info.elem_hi;
+      pick_meta.elem_lo = pick_info.elem_lo;
+      pick_meta.elem_hi = pick_info.elem_hi;
     end
   end
 
@@ -290,12 +306,26 @@ module sph_lsq_rdport
       .Width(LineW)
   ) u_line_ram (
       .clk_i    (clk_i),
-      .wr_en_i  (r_valid_i && r_ready_o),
+      .wr_en_i  (r_valid_i && r_ready_o && !trk_drop_q[r_trk]),
       .wr_addr_i(r_trk),
       .wr_data_i(r_i.data),
       .rd_en_i  (xb_take && !cur_stale[xb_grant_idx]),
       .rd_addr_i(pick_trk),
       .rd_data_o(ram_rdata)
+  );
+
+  // Word of every element served by a mapped line
+  sph_lsq_ram #(
+      .Depth(T),
+      .Width($bits(word_map_t))
+  ) u_map_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (ar_take && ar_req_sel.mapped),
+      .wr_addr_i(new_trk[0]),
+      .wr_data_i(ar_req_sel.words),
+      .rd_en_i  (xb_take && !cur_stale[xb_grant_idx]),
+      .rd_addr_i(pick_trk),
+      .rd_data_o(map_rdata)
   );
 
   // Map a returning beat to its tracker
@@ -323,14 +353,20 @@ module sph_lsq_rdport
     logic signed [OfsW:0] hi_half;
     int elem_log;
     logic [VlW+1:0] elem_base;
-    elem_log = RegLog - (head_meta.eew64 ? 3 : 2);
-    lo_half  = (head_meta.ofs < 0) ? '0 : (OfsW + 1)'(head_meta.ofs);
-    hi_half  = (OfsW + 1)'(head_meta.ofs) + (OfsW + 1)'(LineWords - 1);
-    if (hi_half > (OfsW + 1)'(RegHalves - 1)) hi_half = (OfsW + 1)'(RegHalves - 1);
+    elem_log  = RegLog - (head_meta.eew64 ? 3 : 2);
+    elem_base = (VlW + 2)'(head_meta.uop) << elem_log;
+    if (head_meta.mapped) begin
+      lo_half = (OfsW + 1)'(((VlW + 2)'(head_meta.elem_lo) - elem_base) << (head_meta.eew64 ? 1 : 0));
+      hi_half = (OfsW + 1)'((((VlW + 2)'(head_meta.elem_hi) - elem_base) << (head_meta.eew64 ? 1 : 0))
+          - 1'b1);
+    end else begin
+      lo_half = (head_meta.ofs < 0) ? '0 : (OfsW + 1)'(head_meta.ofs);
+      hi_half = (OfsW + 1)'(head_meta.ofs) + (OfsW + 1)'(LineWords - 1);
+      if (hi_half > (OfsW + 1)'(RegHalves - 1)) hi_half = (OfsW + 1)'(RegHalves - 1);
+    end
     row_first = row_t'(lo_half >>> RowLog);
     row_last = row_t'(hi_half >>> RowLog);
     row_cur = started_q ? row_q : row_first;
-    elem_base = (VlW + 2)'(head_meta.uop) << elem_log;
     first_elem = vl_t'(elem_base + ((VlW + 2)'(lo_half) >> (head_meta.eew64 ? 1 : 0)));
     if (first_elem < head_meta.elem_lo) first_elem = head_meta.elem_lo;
 
@@ -344,13 +380,20 @@ module sph_lsq_rdport
         logic signed [OfsW+1:0] half;
         logic signed [OfsW+1:0] rel;
         logic [VlW+1:0] elem;
-        logic [3:0] word;
+        word_idx_t word;
+        logic in_line;
         half = (OfsW + 2)'(int'(row_cur) * RowHalvesLsq + g * LgHalves + h);
-        rel = half - (OfsW + 2)'(head_meta.ofs);
-        word = rel[3:0];
+        rel  = half - (OfsW + 2)'(head_meta.ofs);
         elem = elem_base + ((VlW + 2)'(half) >> (head_meta.eew64 ? 1 : 0));
+        if (head_meta.mapped) begin
+          word = head_meta.words[elem[GroupIdxW-1:0]] | word_idx_t'(head_meta.eew64 && half[0]);
+          in_line = 1'b1;
+        end else begin
+          word = rel[WordIdxW-1:0];
+          in_line = (rel >= 0) && (rel < (OfsW + 2)'(LineWords));
+        end
         wr_o[g].data[32*h+:32] = head_data[32*word+:32];
-        wr_o[g].half_en[h] = (rel >= 0) && (rel < (OfsW + 2)'(LineWords)) && !head_meta.err
+        wr_o[g].half_en[h] = in_line && !head_meta.err
             && (elem >= (VlW + 2)'(head_meta.elem_lo)) && (elem < (VlW + 2)'(head_meta.elem_hi));
       end
       step_need[g]  = line_valid_q[line_rd_q] && (wr_o[g].half_en != '0) && !acc_q[g];
@@ -456,8 +499,12 @@ module sph_lsq_rdport
       trk_moq_q <= '0;
       trk_uop_q <= '0;
       trk_ofs_q <= '0;
-      trk_single_q <= '0;
+      trk_mapped_q <= '0;
       trk_elem_q <= '0;
+      trk_count_m1_q <= '0;
+      trk_ctx_q <= '0;
+      trk_live_q <= '0;
+      trk_drop_q <= '0;
       trk_ret_q <= '0;
       trk_err_q <= '0;
       id_map_q <= '0;
@@ -470,8 +517,12 @@ module sph_lsq_rdport
             trk_moq_q[new_trk[i]] <= ar_req_sel.moq;
             trk_uop_q[new_trk[i]] <= ar_req_sel.uop;
             trk_ofs_q[new_trk[i]] <= ar_req_sel.ofs + ofs_t'(i * LineWords);
-            trk_single_q[new_trk[i]] <= ar_req_sel.single;
+            trk_mapped_q[new_trk[i]] <= ar_req_sel.mapped;
             trk_elem_q[new_trk[i]] <= ar_req_sel.elem;
+            trk_count_m1_q[new_trk[i]] <= ar_req_sel.count_m1;
+            trk_ctx_q[new_trk[i]] <= ctx_t'(ar_grant_idx);
+            trk_live_q[new_trk[i]] <= 1'b1;
+            trk_drop_q[new_trk[i]] <= flush_i[ar_grant_idx];
             trk_ret_q[new_trk[i]] <= 1'b0;
             trk_err_q[new_trk[i]] <= 1'b0;
           end
@@ -479,6 +530,13 @@ module sph_lsq_rdport
         for (int i = 0; i < 4; i++) id_map_q[new_trk[ar_req_sel.beats_m1]][i] <= new_trk[i];
         trk_beat_q[new_trk[ar_req_sel.beats_m1]] <= '0;
       end
+      if (free_push) trk_live_q[pick_trk] <= 1'b0;
+
+      // Drop the reads of a flushed context, on AXI or returned
+      for (int t = 0; t < T; t++) begin
+        if (trk_live_q[t] && flush_i[trk_ctx_q[t]]) trk_drop_q[t] <= 1'b1;
+      end
+
       if (r_valid_i && r_ready_o) begin
         trk_ret_q[r_trk]   <= 1'b1;
         trk_err_q[r_trk]   <= r_i.resp[1];
@@ -496,8 +554,6 @@ module sph_lsq_rdport
       dq_beat_q <= '0;
     end else begin
       for (int c = 0; c < NumCtx; c++) begin
-        dq_entry_t head;
-        head = dq_q[c][dq_rd_q[c][ArIdW-1:0]];
         if (ar_take && ar_grant[c]) begin
           dq_q[c][dq_wr_q[c][ArIdW-1:0]] <= '{
               id: new_trk[ar_req_sel.beats_m1],
@@ -506,7 +562,7 @@ module sph_lsq_rdport
           dq_wr_q[c] <= dq_wr_q[c] + 1'b1;
         end
         if (xb_take && xb_grant[c]) begin
-          if (dq_beat_q[c] == head.beats_m1) begin
+          if (dq_beat_q[c] == dq_head[c].beats_m1) begin
             dq_beat_q[c] <= '0;
             dq_rd_q[c]   <= dq_rd_q[c] + 1'b1;
           end else begin
@@ -535,6 +591,7 @@ module sph_lsq_rdport
       if (xb_take) fetch_meta_q <= pick_meta;
       if (fetch_valid_q) begin
         line_meta_q[line_wr_q] <= fetch_meta_q;
+        line_meta_q[line_wr_q].words <= map_rdata;
         line_data_q[line_wr_q] <= ram_rdata;
         line_valid_q[line_wr_q] <= 1'b1;
         line_wr_q <= !line_wr_q;
@@ -553,5 +610,9 @@ module sph_lsq_rdport
       end
     end
   end
+
+  // Fields that this port does not read
+  logic unused_fields;
+  assign unused_fields = ^{r_i.last, ar_req_sel.early, pick_info.disp, pick_info.epoch};
 
 endmodule

@@ -139,9 +139,9 @@ module sph_lsq_sdb
     pick = pick_q;
     for (int c = 0; c < NumCtx; c++) cq_valid[c] = (cq_rd_q[c] != cq_wr_q[c]);
     for (int k = NumCtx; k >= 1; k--) begin
-      int c;
-      c = (int'(pick_q) + k) % NumCtx;
-      if (cq_valid[c]) pick = CtxIdxW'(c);
+      logic [CtxIdxW-1:0] c;
+      c = pick_q + CtxIdxW'(k);
+      if (cq_valid[c]) pick = c;
     end
     drain_valid_o = cq_valid[pick];
     drain_slot_o  = cq_q[pick][cq_rd_q[pick][SdbW-1:0]];
@@ -235,5 +235,9 @@ module sph_lsq_sdb
         .rd_data_o(rd_data_o[g])
     );
   end
+
+  // Fields that the buffer does not read
+  logic unused_fields;
+  assign unused_fields = ^{flush_i, disp_uop_i};
 
 endmodule

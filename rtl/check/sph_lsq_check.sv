@@ -14,6 +14,12 @@ module sph_lsq_check
     input vrf_wr_t   [ NumLg-1:0] lsq_lg_wr_o,
     input logic      [ NumLg-1:0] lg_lsq_wr_ready_i,
 
+    input logic    lsq_isc_valid_o,
+    input isc_in_t lsq_isc_o,
+    input logic    isc_lsq_ready_i,
+    input logic    isc_lsq_valid_i,
+    input logic    lsq_isc_ready_o,
+
     input logic    [NumPorts-1:0] lsq_mem_ar_valid_o,
     input axi_ar_t [NumPorts-1:0] lsq_mem_ar_o,
     input logic    [NumPorts-1:0] mem_lsq_ar_ready_i,
@@ -78,6 +84,34 @@ module sph_lsq_check
       end
     end
   end
+
+  localparam int GroupIdxW = $clog2(SorterWidth);
+
+  // Check that a sorter group holds one aligned block of elements
+  function automatic logic one_block(isc_elem_t [SorterWidth-1:0] elems);
+    logic ok = 1'b1;
+    logic seen = 1'b0;
+    logic [ElemW-GroupIdxW-1:0] block = '0;
+    for (int i = 0; i < SorterWidth; i++) begin
+      if (elems[i].valid) begin
+        ok &= (elems[i].elem[GroupIdxW-1:0] == GroupIdxW'(i));
+        ok &= !seen || (elems[i].elem[ElemW-1:GroupIdxW] == block);
+        block = elems[i].elem[ElemW-1:GroupIdxW];
+        seen  = 1'b1;
+      end
+    end
+    return ok && seen;
+  endfunction
+
+  // Never stall the sorter in either direction
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lsq_isc_valid_o |-> isc_lsq_ready_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) isc_lsq_valid_i |-> lsq_isc_ready_o);
+
+  // Send strided load groups of one block
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lsq_isc_valid_o |-> !lsq_isc_o.store && one_block(
+      lsq_isc_o.elems
+  ));
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_port
     // Hold AXI requests until they are taken
@@ -157,6 +191,11 @@ bind sph_lsq sph_lsq_check u_sph_lsq_check (
     .lsq_rs_post_o     (lsq_rs_post_o),
     .lsq_lg_wr_o       (lsq_lg_wr_o),
     .lg_lsq_wr_ready_i (lg_lsq_wr_ready_i),
+    .lsq_isc_valid_o   (lsq_isc_valid_o),
+    .lsq_isc_o         (lsq_isc_o),
+    .isc_lsq_ready_i   (isc_lsq_ready_i),
+    .isc_lsq_valid_i   (isc_lsq_valid_i),
+    .lsq_isc_ready_o   (lsq_isc_ready_o),
     .lsq_mem_ar_valid_o(lsq_mem_ar_valid_o),
     .lsq_mem_ar_o      (lsq_mem_ar_o),
     .mem_lsq_ar_ready_i(mem_lsq_ar_ready_i),
