@@ -50,13 +50,15 @@ physical register ``40c+v``.
 Instruction subset
 ------------------
 
-The subset below runs in this release. Every other instruction traps as an
-illegal instruction at commit, in program order, and so do the cases decode
-rejects: SEW or EEW other than 32 and 64, fractional or reserved LMUL, an
-EMUL (LMUL x EEW / SEW) outside 1 to 8, a register group not aligned to its
-LMUL or EMUL, a masked operation whose vd overlaps v0, an FP operation with
-a reserved rounding mode (5 to 7), and any vector instruction while vill is
-set.
+The subset below runs in this release, at SEW 32 and 64 and LMUL 1 to 8.
+Every other instruction traps as an illegal instruction at commit, in program
+order, and so do the cases decode rejects: SEW or EEW other than 32 and 64,
+fractional or reserved LMUL, an EMUL (LMUL x EEW / SEW) outside 1 to 8, a
+register group not aligned to its LMUL or EMUL, a masked operation whose vd
+overlaps v0, any vector instruction while vill is set, and any FP instruction
+(``vfmv.v.f``, sign injection and ``vfclass.v`` included) while ``frm`` holds
+a reserved rounding mode (5 to 7). Encodings that RVV reserves, such as
+``vmv.v.v`` or ``vid.v`` with a nonzero vs2 field, trap as well.
 
 .. list-table::
    :header-rows: 1
@@ -70,15 +72,32 @@ set.
      - ``vle32.v``, ``vle64.v``, ``vse32.v``, ``vse64.v``, ``vlse32.v``,
        ``vlse64.v``, unmasked
    * - Integer
-     - ``vadd``, ``vsub``, ``vrsub``, ``vand``, ``vor``, ``vxor`` in their
-       ``.vv``, ``.vx`` and ``.vi`` forms, masked or not
+     - ``vadd``, ``vsub``, ``vrsub``, ``vand``, ``vor``, ``vxor``, ``vsll``,
+       ``vsrl``, ``vsra``, ``vminu``, ``vmin``, ``vmaxu``, ``vmax`` in the
+       ``.vv``, ``.vx`` and ``.vi`` forms that RVV defines, masked or not
+   * - Integer multiply
+     - ``vmul``, ``vmulh``, ``vmulhu``, ``vmulhsu``, ``vmacc``, ``vnmsac``,
+       ``vmadd``, ``vnmsub`` (``.vv``, ``.vx``), masked or not
+   * - Moves
+     - ``vmv.v.v``, ``vmv.v.x``, ``vmv.v.i``, ``vfmv.v.f``, which RVV
+       defines unmasked only, and ``vid.v``, masked or not
    * - Floating point
-     - ``vfadd``, ``vfsub`` (``.vv``, ``.vf``), ``vfrsub.vf``, masked or not
+     - ``vfadd``, ``vfsub``, ``vfmul``, ``vfmacc``, ``vfnmacc``, ``vfmsac``,
+       ``vfnmsac``, ``vfmadd``, ``vfnmadd``, ``vfmsub``, ``vfnmsub``,
+       ``vfmin``, ``vfmax``, ``vfsgnj``, ``vfsgnjn``, ``vfsgnjx`` (``.vv``,
+       ``.vf``), ``vfrsub.vf``, masked or not
+   * - Floating point, unary
+     - ``vfclass.v``, ``vfcvt.xu.f.v``, ``vfcvt.x.f.v``,
+       ``vfcvt.rtz.xu.f.v``, ``vfcvt.rtz.x.f.v``, ``vfcvt.f.xu.v``,
+       ``vfcvt.f.x.v``, masked or not
    * - Cross-lane
      - ``vmv.x.s``
 
-The remaining instructions of the requirements' subset are legal RVV and are
-added by later releases. Until then they trap as illegal instructions.
+The ``.vi`` forms of the shifts take the immediate as unsigned, and every
+other ``.vi`` form sign-extends it. The remaining instructions of the
+requirements' subset (compares, ``vmerge``, ``vfmerge``, reductions and the
+rest) are legal RVV and are added by later releases. Until then they trap as
+illegal instructions.
 
 Register layout
 ---------------
@@ -336,10 +355,16 @@ highest valid addresses. A group never mixes contexts.
 Reads in flight at a flush
 --------------------------
 
-A flush marks every read of the context that is still on AXI as dropped in
-its tracker. The R response of a dropped tracker frees the tracker and its
-data is discarded. No epoch is compared at R, because the number of flushes
-during one read has no bound.
+A flush marks every allocated read tracker of the context as dropped,
+whether its read is still on AXI or has returned. The data of a dropped
+tracker is discarded, and the tracker is freed when it reaches the head of
+its context's delivery order, after its R has arrived. No epoch is compared
+at R, because the number of flushes during one read has no bound.
+
+A strided load's elements are sent to the sorter in aligned groups of 16
+element numbers of one micro-op. One single-beat read serves every element
+of a group that falls in its line, and the tracker records which elements
+those are. The range of a strided load is treated as unknown for ordering.
 
 Rules for later releases
 ------------------------
