@@ -303,13 +303,14 @@ module sph_issue_ctx
     crack_d.vl = head.vl;
     crack_d.has_scalar = head.has_scalar;
     unique case (head.kind)
+      // Multiply-adds read vd as the accumulator whatever the mask and body
       KindArith: begin
         crack_d.to_rs = 1'b1;
         crack_d.to_xlu = head.masked;
         crack_d.wait_lg = 1'b1;
         crack_d.vd_valid = 1'b1;
         crack_d.old_valid = head.masked || partial;
-        crack_d.vs3_valid = head.masked || partial;
+        crack_d.vs3_valid = head.accumulate || head.masked || partial;
       end
       // Loads always read the old destination because a fault can cut any row
       KindLoad: begin

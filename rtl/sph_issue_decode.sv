@@ -44,17 +44,68 @@ module sph_issue_decode
   localparam logic [2:0] Opivi = 3'b011;
   localparam logic [2:0] Opivx = 3'b100;
   localparam logic [2:0] Opfvf = 3'b101;
+  localparam logic [2:0] Opmvx = 3'b110;
   localparam logic [2:0] Opcfg = 3'b111;
 
-  // funct6 values
+  // funct6 values, integer
   localparam logic [5:0] F6Add = 6'b000000;
   localparam logic [5:0] F6Sub = 6'b000010;
   localparam logic [5:0] F6Rsub = 6'b000011;
+  localparam logic [5:0] F6Minu = 6'b000100;
+  localparam logic [5:0] F6Min = 6'b000101;
+  localparam logic [5:0] F6Maxu = 6'b000110;
+  localparam logic [5:0] F6Max = 6'b000111;
   localparam logic [5:0] F6And = 6'b001001;
   localparam logic [5:0] F6Or = 6'b001010;
   localparam logic [5:0] F6Xor = 6'b001011;
+  localparam logic [5:0] F6Mv = 6'b010111;
+  localparam logic [5:0] F6Sll = 6'b100101;
+  localparam logic [5:0] F6Srl = 6'b101000;
+  localparam logic [5:0] F6Sra = 6'b101001;
+
+  // funct6 values, integer multiply
   localparam logic [5:0] F6Wxunary0 = 6'b010000;
+  localparam logic [5:0] F6Munary0 = 6'b010100;
+  localparam logic [5:0] F6Mulhu = 6'b100100;
+  localparam logic [5:0] F6Mul = 6'b100101;
+  localparam logic [5:0] F6Mulhsu = 6'b100110;
+  localparam logic [5:0] F6Mulh = 6'b100111;
+  localparam logic [5:0] F6Madd = 6'b101001;
+  localparam logic [5:0] F6Nmsub = 6'b101011;
+  localparam logic [5:0] F6Macc = 6'b101101;
+  localparam logic [5:0] F6Nmsac = 6'b101111;
+
+  // funct6 values, FP
+  localparam logic [5:0] F6Fadd = 6'b000000;
+  localparam logic [5:0] F6Fsub = 6'b000010;
+  localparam logic [5:0] F6Fmin = 6'b000100;
+  localparam logic [5:0] F6Fmax = 6'b000110;
+  localparam logic [5:0] F6Fsgnj = 6'b001000;
+  localparam logic [5:0] F6Fsgnjn = 6'b001001;
+  localparam logic [5:0] F6Fsgnjx = 6'b001010;
+  localparam logic [5:0] F6Funary0 = 6'b010010;
+  localparam logic [5:0] F6Funary1 = 6'b010011;
+  localparam logic [5:0] F6Fmv = 6'b010111;
+  localparam logic [5:0] F6Fmul = 6'b100100;
   localparam logic [5:0] F6Frsub = 6'b100111;
+  localparam logic [5:0] F6Fmadd = 6'b101000;
+  localparam logic [5:0] F6Fnmadd = 6'b101001;
+  localparam logic [5:0] F6Fmsub = 6'b101010;
+  localparam logic [5:0] F6Fnmsub = 6'b101011;
+  localparam logic [5:0] F6Fmacc = 6'b101100;
+  localparam logic [5:0] F6Fnmacc = 6'b101101;
+  localparam logic [5:0] F6Fmsac = 6'b101110;
+  localparam logic [5:0] F6Fnmsac = 6'b101111;
+
+  // vs1 field of the unary encodings
+  localparam logic [4:0] Vs1Id = 5'b10001;
+  localparam logic [4:0] Vs1FcvtXuF = 5'b00000;
+  localparam logic [4:0] Vs1FcvtXF = 5'b00001;
+  localparam logic [4:0] Vs1FcvtFXu = 5'b00010;
+  localparam logic [4:0] Vs1FcvtFX = 5'b00011;
+  localparam logic [4:0] Vs1FcvtRtzXuF = 5'b00110;
+  localparam logic [4:0] Vs1FcvtRtzXF = 5'b00111;
+  localparam logic [4:0] Vs1Fclass = 5'b10000;
 
   // Vector CSR numbers
   localparam logic [11:0] CsrVstart = 12'h008;
@@ -99,14 +150,23 @@ module sph_issue_decode
   logic arith_hit;
   op_e  arith_op;
   fu_e  arith_fu;
+  logic arith_fp;
   logic arith_vv;
+  logic arith_read_vs2;
+  logic arith_accumulate;
+  logic arith_uimm;
   logic arith_legal;
 
+  // Select the operation and its unit
   always_comb begin
     arith_hit = 1'b0;
-    arith_op  = OpNop;
-    arith_fu  = FuAlu;
-    arith_vv  = (funct3 == Opivv) || (funct3 == Opfvv);
+    arith_op = OpNop;
+    arith_fu = FuAlu;
+    arith_fp = 1'b0;
+    arith_vv = (funct3 == Opivv) || (funct3 == Opmvv) || (funct3 == Opfvv);
+    arith_read_vs2 = 1'b1;
+    arith_accumulate = 1'b0;
+    arith_uimm = 1'b0;
     unique case (funct3)
       Opivv, Opivx, Opivi: begin
         arith_hit = 1'b1;
@@ -120,21 +180,171 @@ module sph_issue_decode
             arith_op  = OpRsub;
             arith_hit = (funct3 != Opivv);
           end
+          F6Minu: begin
+            arith_op  = OpMinu;
+            arith_hit = (funct3 != Opivi);
+          end
+          F6Min: begin
+            arith_op  = OpMin;
+            arith_hit = (funct3 != Opivi);
+          end
+          F6Maxu: begin
+            arith_op  = OpMaxu;
+            arith_hit = (funct3 != Opivi);
+          end
+          F6Max: begin
+            arith_op  = OpMax;
+            arith_hit = (funct3 != Opivi);
+          end
           F6And: arith_op = OpAnd;
           F6Or: arith_op = OpOr;
           F6Xor: arith_op = OpXor;
+          F6Sll: begin
+            arith_op   = OpSll;
+            arith_uimm = 1'b1;
+          end
+          F6Srl: begin
+            arith_op   = OpSrl;
+            arith_uimm = 1'b1;
+          end
+          F6Sra: begin
+            arith_op   = OpSra;
+            arith_uimm = 1'b1;
+          end
+          // The masked encoding is vmerge, which is not taken yet
+          F6Mv: begin
+            arith_op = OpMv;
+            arith_hit = vm && (field_vs2 == '0);
+            arith_read_vs2 = 1'b0;
+          end
+          default: arith_hit = 1'b0;
+        endcase
+      end
+      Opmvv, Opmvx: begin
+        arith_hit = 1'b1;
+        arith_fu  = FuMul;
+        unique case (funct6)
+          F6Mul: arith_op = OpMul;
+          F6Mulh: arith_op = OpMulh;
+          F6Mulhu: arith_op = OpMulhu;
+          F6Mulhsu: arith_op = OpMulhsu;
+          F6Macc: begin
+            arith_op = OpMacc;
+            arith_accumulate = 1'b1;
+          end
+          F6Nmsac: begin
+            arith_op = OpNmsac;
+            arith_accumulate = 1'b1;
+          end
+          F6Madd: begin
+            arith_op = OpMadd;
+            arith_accumulate = 1'b1;
+          end
+          F6Nmsub: begin
+            arith_op = OpNmsub;
+            arith_accumulate = 1'b1;
+          end
+          F6Munary0: begin
+            arith_op = OpId;
+            arith_fu = FuAlu;
+            arith_hit = (funct3 == Opmvv) && (field_vs1 == Vs1Id) && (field_vs2 == '0);
+            arith_vv = 1'b0;
+            arith_read_vs2 = 1'b0;
+          end
           default: arith_hit = 1'b0;
         endcase
       end
       Opfvv, Opfvf: begin
         arith_hit = 1'b1;
         arith_fu  = FuFma;
+        arith_fp  = 1'b1;
         unique case (funct6)
-          F6Add:   arith_op = OpFadd;
-          F6Sub:   arith_op = OpFsub;
+          F6Fadd:  arith_op = OpFadd;
+          F6Fsub:  arith_op = OpFsub;
           F6Frsub: begin
             arith_op  = OpFrsub;
             arith_hit = (funct3 == Opfvf);
+          end
+          F6Fmul:  arith_op = OpFmul;
+          F6Fmacc: begin
+            arith_op = OpFmacc;
+            arith_accumulate = 1'b1;
+          end
+          F6Fnmacc: begin
+            arith_op = OpFnmacc;
+            arith_accumulate = 1'b1;
+          end
+          F6Fmsac: begin
+            arith_op = OpFmsac;
+            arith_accumulate = 1'b1;
+          end
+          F6Fnmsac: begin
+            arith_op = OpFnmsac;
+            arith_accumulate = 1'b1;
+          end
+          F6Fmadd: begin
+            arith_op = OpFmadd;
+            arith_accumulate = 1'b1;
+          end
+          F6Fnmadd: begin
+            arith_op = OpFnmadd;
+            arith_accumulate = 1'b1;
+          end
+          F6Fmsub: begin
+            arith_op = OpFmsub;
+            arith_accumulate = 1'b1;
+          end
+          F6Fnmsub: begin
+            arith_op = OpFnmsub;
+            arith_accumulate = 1'b1;
+          end
+          F6Fmin: begin
+            arith_op = OpFmin;
+            arith_fu = FuFmisc;
+          end
+          F6Fmax: begin
+            arith_op = OpFmax;
+            arith_fu = FuFmisc;
+          end
+          F6Fsgnj: begin
+            arith_op = OpFsgnj;
+            arith_fu = FuFmisc;
+          end
+          F6Fsgnjn: begin
+            arith_op = OpFsgnjn;
+            arith_fu = FuFmisc;
+          end
+          F6Fsgnjx: begin
+            arith_op = OpFsgnjx;
+            arith_fu = FuFmisc;
+          end
+          // The masked encoding is vfmerge, which is not taken yet
+          F6Fmv: begin
+            arith_op = OpMv;
+            arith_fu = FuAlu;
+            arith_hit = (funct3 == Opfvf) && vm && (field_vs2 == '0);
+            arith_read_vs2 = 1'b0;
+          end
+          // Only the same-width converts, widening and narrowing stay out
+          F6Funary0: begin
+            arith_fu  = FuFmisc;
+            arith_hit = (funct3 == Opfvv);
+            arith_vv  = 1'b0;
+            unique case (field_vs1)
+              Vs1FcvtXuF: arith_op = OpFcvtXuF;
+              Vs1FcvtXF: arith_op = OpFcvtXF;
+              Vs1FcvtFXu: arith_op = OpFcvtFXu;
+              Vs1FcvtFX: arith_op = OpFcvtFX;
+              Vs1FcvtRtzXuF: arith_op = OpFcvtRtzXuF;
+              Vs1FcvtRtzXF: arith_op = OpFcvtRtzXF;
+              default: arith_hit = 1'b0;
+            endcase
+          end
+          F6Funary1: begin
+            arith_op  = OpFclass;
+            arith_fu  = FuFmisc;
+            arith_hit = (funct3 == Opfvv) && (field_vs1 == Vs1Fclass);
+            arith_vv  = 1'b0;
           end
           default: arith_hit = 1'b0;
         endcase
@@ -143,13 +353,14 @@ module sph_issue_decode
     endcase
   end
 
+  // Check vill, group alignment, v0 overlap and the rounding mode
   assign arith_legal = arith_hit && !vill_i && aligned(
       field_vd, lmul_log
-  ) && aligned(
+  ) && (!arith_read_vs2 || aligned(
       field_vs2, lmul_log
-  ) && (!arith_vv || aligned(
+  )) && (!arith_vv || aligned(
       field_vs1, lmul_log
-  )) && !(!vm && (field_vd == '0)) && !((arith_fu == FuFma) && (issue_i.frm > 3'd4));
+  )) && !(!vm && (field_vd == '0)) && !(arith_fp && (issue_i.frm > 3'd4));
 
   // Scalar operand of the .vx, .vi and .vf forms
   logic  fscalar_boxed;
@@ -159,7 +370,13 @@ module sph_issue_decode
 
   always_comb begin
     unique case (funct3)
-      Opivi:   arith_scalar = XlenW'(signed'(field_vs1));
+      Opivi: begin
+        if (arith_uimm) begin
+          arith_scalar = XlenW'(field_vs1);
+        end else begin
+          arith_scalar = XlenW'(signed'(field_vs1));
+        end
+      end
       Opfvf: begin
         if (!sew64 && !fscalar_boxed) begin
           arith_scalar = CanonicalNan32;
@@ -372,7 +589,8 @@ module sph_issue_decode
       entry_o.fu = arith_fu;
       entry_o.masked = !vm;
       entry_o.vs1_valid = arith_vv;
-      entry_o.vs2_valid = 1'b1;
+      entry_o.vs2_valid = arith_read_vs2;
+      entry_o.accumulate = arith_accumulate;
       entry_o.scalar = arith_scalar;
     end else if (mvxs_sel) begin
       entry_o.kind = KindMvXs;

@@ -31,6 +31,7 @@ package sph_issue_pkg;
     areg_t vs1;
     logic vs2_valid;
     areg_t vs2;
+    logic accumulate;
     logic [2:0] uop_first;
     logic [2:0] uop_last;
     vl_t vl;

@@ -17,6 +17,7 @@ module sph_issue_check
     input logic                                 alloc_valid_i,
     input ctx_t                                 alloc_ctx_i,
     input ctx_t                                 uop_ctx_i,
+    input uop_t                                 uop_i,
     input logic                                 uop_store_i,
     input logic                                 rs_valid_i,
     input logic                                 lsq_valid_i,
@@ -94,6 +95,33 @@ module sph_issue_check
   assert property ((lsq_valid_i && uop_store_i) |-> (sdb_credit_i[uop_ctx_i] != '0))
   else $error("store dispatched without a store data slot");
 
+  // Operand roles of the arithmetic classes
+  logic uop_accumulate;
+  logic uop_unary;
+
+  assign uop_accumulate = uop_i.op inside {OpMacc, OpNmsac, OpMadd, OpNmsub, OpFmacc, OpFnmacc,
+                                           OpFmsac, OpFnmsac, OpFmadd, OpFnmadd, OpFmsub, OpFnmsub};
+  assign uop_unary = uop_i.op inside {OpFclass, OpFcvtXuF, OpFcvtXF, OpFcvtRtzXuF, OpFcvtRtzXF,
+                                      OpFcvtFXu, OpFcvtFX};
+
+  assert property ((rs_valid_i && uop_accumulate) |-> (uop_i.vs3_valid && (uop_i.vs3 == uop_i.old_vd)))
+  else $error("multiply-add dispatched without its accumulator");
+
+  assert property ((rs_valid_i && (uop_i.op inside {OpMv, OpId})) |-> !uop_i.vs2_valid)
+  else $error("move or index dispatched with a vs2 source");
+
+  assert property ((rs_valid_i && (uop_i.op == OpMv)) |-> !uop_i.masked)
+  else $error("masked move dispatched");
+
+  assert property ((rs_valid_i && (uop_i.op == OpId)) |-> !uop_i.vs1_valid)
+  else $error("index dispatched with a vs1 source");
+
+  assert property ((rs_valid_i && uop_unary) |-> (uop_i.vs2_valid && !uop_i.vs1_valid))
+  else $error("unary FP operation dispatched with the wrong sources");
+
+  assert property ((rs_valid_i && (uop_i.fu inside {FuFma, FuFmisc})) |-> (uop_i.frm <= 3'd4))
+  else $error("FP operation dispatched with a reserved rounding mode");
+
   // Allocate only free registers, and only once
   assert property (lg_alloc_i.valid |-> free_all[lg_alloc_i.preg] && !alloc_mapped)
   else $error("allocated register was not free");
@@ -133,6 +161,7 @@ bind sph_issue sph_issue_check u_issue_check (
     .alloc_valid_i     (issue_ctu_alloc_o.valid),
     .alloc_ctx_i       (issue_ctu_alloc_o.ctx),
     .uop_ctx_i         (issue_all_uop_o.ctx),
+    .uop_i             (issue_all_uop_o),
     .uop_store_i       (issue_all_uop_o.op == sph_pkg::OpStore),
     .rs_valid_i        (issue_rs_valid_o),
     .lsq_valid_i       (issue_lsq_valid_o),
