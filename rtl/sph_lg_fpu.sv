@@ -1,4 +1,4 @@
-// Lane group FP add pipe
+// Lane group FMA pipe
 
 module sph_lg_fpu
   import sph_pkg::*;
@@ -12,44 +12,71 @@ module sph_lg_fpu
     input  lg_halves_t         active_i,
     input  lg_row_data_t       op1_i,
     input  lg_row_data_t       vs2_i,
+    input  lg_row_data_t       vs3_i,
     output lg_row_data_t       result_o,
     output fflags_t            flags_o
 );
 
   localparam int HalfW = 32;
-  localparam int Stages = 5;
+  localparam int Stages = 6;
+  localparam logic [WordW-1:0] One64 = 64'h3ff0_0000_0000_0000;
+  localparam logic [HalfW-1:0] One32 = 32'h3f80_0000;
 
   typedef struct packed {
     logic sew64;
     lg_halves_t active;
   } fpu_ctrl_t;
 
-  // Negate operands by flipping sign bits
-  lg_halves_t   sign_mask;
-  lg_row_data_t flip;
-  lg_row_data_t x;
-  lg_row_data_t y;
+  // Map the operation onto a x b + c
+  logic use_one;
+  logic neg_product;
+  logic neg_addend;
+  logic mul_only;
+  lg_row_data_t a;
+  lg_row_data_t b;
+  lg_row_data_t c;
+  lg_row_data_t one;
 
-  for (genvar h = 0; h < LgHalves; h++) begin : g_sign
-    assign sign_mask[h] = !sew64_i || h[0];
-    assign flip[h*HalfW+:HalfW] = {sign_mask[h], {(HalfW - 1) {1'b0}}};
+  for (genvar l = 0; l < LanesPerLg; l++) begin : g_one
+    assign one[l*WordW+:WordW] = sew64_i ? One64 : {One32, One32};
   end
 
   always_comb begin
+    use_one = 1'b0;
+    neg_product = 1'b0;
+    neg_addend = 1'b0;
+    mul_only = 1'b0;
+    a = op1_i;
+    b = vs2_i;
+    c = vs3_i;
     case (op_i)
-      OpFsub: begin
-        x = vs2_i;
-        y = op1_i ^ flip;
+      OpFadd, OpFsub, OpFrsub: begin
+        use_one = 1'b1;
+        a = vs2_i;
+        c = op1_i;
+        neg_product = (op_i == OpFrsub);
+        neg_addend = (op_i == OpFsub);
       end
-      OpFrsub: begin
-        x = op1_i;
-        y = vs2_i ^ flip;
+      OpFmul: begin
+        a = vs2_i;
+        b = op1_i;
+        mul_only = 1'b1;
       end
-      default: begin
-        x = vs2_i;
-        y = op1_i;
+      OpFnmacc: begin
+        neg_product = 1'b1;
+        neg_addend  = 1'b1;
       end
+      OpFmsac:  neg_addend = 1'b1;
+      OpFnmsac: neg_product = 1'b1;
+      OpFmadd, OpFnmadd, OpFmsub, OpFnmsub: begin
+        b = vs3_i;
+        c = vs2_i;
+        neg_product = (op_i == OpFnmadd) || (op_i == OpFnmsub);
+        neg_addend = (op_i == OpFnmadd) || (op_i == OpFmsub);
+      end
+      default:  ;
     endcase
+    if (use_one) b = one;
   end
 
   // Carry width and mask to the last stage
@@ -71,7 +98,7 @@ module sph_lg_fpu
     end
   end
 
-  // Adders, one FP64 and two FP32 per lane
+  // One FP64 and two FP32 units per lane
   logic [LanesPerLg-1:0] valid64;
   lg_halves_t valid32;
   fflags_t [LanesPerLg-1:0] flags64;
@@ -82,18 +109,22 @@ module sph_lg_fpu
   for (genvar l = 0; l < LanesPerLg; l++) begin : g_lane
     assign valid64[l] = in_valid_i && sew64_i;
 
-    sph_lg_fadd #(
+    sph_lg_fma #(
         .ExpW(11),
         .ManW(52)
-    ) u_fadd64 (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .in_valid_i(valid64[l]),
-        .rm_i      (rm_i),
-        .x_i       (x[l*WordW+:WordW]),
-        .y_i       (y[l*WordW+:WordW]),
-        .sum_o     (result64[l*WordW+:WordW]),
-        .flags_o   (flags64[l])
+    ) u_fma64 (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .in_valid_i   (valid64[l]),
+        .rm_i         (rm_i),
+        .neg_product_i(neg_product),
+        .neg_addend_i (neg_addend),
+        .mul_only_i   (mul_only),
+        .a_i          (a[l*WordW+:WordW]),
+        .b_i          (b[l*WordW+:WordW]),
+        .c_i          (c[l*WordW+:WordW]),
+        .result_o     (result64[l*WordW+:WordW]),
+        .flags_o      (flags64[l])
     );
 
     for (genvar k = 0; k < 2; k++) begin : g_half
@@ -101,18 +132,22 @@ module sph_lg_fpu
 
       assign valid32[H] = in_valid_i && !sew64_i;
 
-      sph_lg_fadd #(
+      sph_lg_fma #(
           .ExpW(8),
           .ManW(23)
-      ) u_fadd32 (
-          .clk_i     (clk_i),
-          .rst_ni    (rst_ni),
-          .in_valid_i(valid32[H]),
-          .rm_i      (rm_i),
-          .x_i       (x[H*HalfW+:HalfW]),
-          .y_i       (y[H*HalfW+:HalfW]),
-          .sum_o     (result32[H*HalfW+:HalfW]),
-          .flags_o   (flags32[H])
+      ) u_fma32 (
+          .clk_i        (clk_i),
+          .rst_ni       (rst_ni),
+          .in_valid_i   (valid32[H]),
+          .rm_i         (rm_i),
+          .neg_product_i(neg_product),
+          .neg_addend_i (neg_addend),
+          .mul_only_i   (mul_only),
+          .a_i          (a[H*HalfW+:HalfW]),
+          .b_i          (b[H*HalfW+:HalfW]),
+          .c_i          (c[H*HalfW+:HalfW]),
+          .result_o     (result32[H*HalfW+:HalfW]),
+          .flags_o      (flags32[H])
       );
     end
   end
