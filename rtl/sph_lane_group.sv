@@ -45,12 +45,16 @@ module sph_lane_group
   localparam int OpndVs1 = 0;
   localparam int OpndVs2 = 1;
   localparam int OpndVs3 = 2;
-  localparam int FpStages = 5;
-  localparam int FpLast = FpStages - 1;
-  // An integer step leaving the collector now reaches write-back together
-  // with the FP step that is in this stage.
-  localparam int FpCollideStage = 2;
+  localparam int FmaStages = 6;
+  localparam int FmaLast = FmaStages - 1;
+  localparam int MidStages = 2;
+  localparam int MidLast = MidStages - 1;
   localparam int HalfW = 32;
+
+  // Cycles from leaving the collector to write-back, per unit
+  localparam int WbLatAlu = 3;
+  localparam int WbLatMid = WbLatAlu + MidStages;
+  localparam int WbLatFma = WbLatAlu + FmaStages;
 
   typedef logic [BankW-1:0] bank_t;
   typedef logic [BankAddrW-1:0] bank_addr_t;
@@ -143,7 +147,6 @@ module sph_lane_group
   logic [NumOpnds-1:0] c_fresh_d;
   lg_row_data_t [NumOpnds-1:0] c_opnd_q;
   logic [NumOpnds-1:0] c_served;
-  logic c_integer;
 
   logic op_ready;
 
@@ -191,13 +194,35 @@ module sph_lane_group
     assign c_addr[k] = addr_of(c_preg[k]);
   end
 
-  logic fp_collide;
+  logic [WbLatFma:1] wb_slot_q;
+  logic [WbLatFma:1] wb_slot_d;
+  logic [WbLatFma:1] c_slot;
 
   assign c_live = c_q.valid && is_live(
       c_q.ctx, c_q.epoch, ctu_all_flush_i.valid, ctu_all_flush_i.ctx, ctu_all_epoch_i
   );
-  assign c_integer = (c_q.fu != FuFma);
-  assign c_go = c_live && ((c_need_q & ~c_served) == '0) && !(c_integer && fp_collide);
+
+  // Claim the write-back cycle of the step's unit. A step waits here while
+  // another unit holds that cycle, because the VRF takes one arithmetic row
+  // per cycle.
+  always_comb begin
+    c_slot = '0;
+    case (c_q.fu)
+      FuFma: c_slot[WbLatFma] = 1'b1;
+      FuMul, FuFmisc: c_slot[WbLatMid] = 1'b1;
+      default: c_slot[WbLatAlu] = 1'b1;
+    endcase
+  end
+
+  assign c_go = c_live && ((c_need_q & ~c_served) == '0) && ((c_slot & wb_slot_q) == '0);
+  assign wb_slot_d = {1'b0, wb_slot_q[WbLatFma:2]} |
+      ({1'b0, c_slot[WbLatFma:2]} & {WbLatFma{c_go}});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) wb_slot_q <= '0;
+    else wb_slot_q <= wb_slot_d;
+  end
+
   assign c_take = !c_q.valid || !c_live || c_go;
 
   // Load the next step or keep collecting
@@ -300,7 +325,7 @@ module sph_lane_group
   lg_row_data_t x_vs2_q;
   lg_row_data_t x_vs3_q;
   logic x_live;
-  logic x_integer;
+  logic x_alu;
 
   always_comb begin
     x_d = d_q;
@@ -323,65 +348,87 @@ module sph_lane_group
   assign x_live = x_q.valid && is_live(
       x_q.ctx, x_q.epoch, ctu_all_flush_i.valid, ctu_all_flush_i.ctx, ctu_all_epoch_i
   );
-  assign x_integer = (x_q.fu != FuFma);
+  assign x_alu = (x_q.fu != FuMul) && (x_q.fu != FuFma) && (x_q.fu != FuFmisc);
 
   // Integer ALU
   lg_row_data_t alu_result;
 
   sph_lg_alu u_alu (
-      .op_i    (x_q.op),
-      .sew64_i (x_q.sew64),
-      .op1_i   (x_op1_q),
-      .vs2_i   (x_vs2_q),
-      .result_o(alu_result)
+      .op_i     (x_q.op),
+      .sew64_i  (x_q.sew64),
+      .lg_id_i  (lg_id_i),
+      .row_i    (x_q.row),
+      .uop_idx_i(x_q.uop_idx),
+      .op1_i    (x_op1_q),
+      .vs2_i    (x_vs2_q),
+      .result_o (alu_result)
   );
 
-  // FP add pipe
-  logic fp_start;
-  lg_op_t [FpStages-1:0] fp_q;
-  lg_row_data_t [FpStages-1:0] fp_vs3_q;
-  lg_row_data_t fp_result;
-  fflags_t fp_flags;
-  logic fp_last_live;
+  // Multiplier and FP misc pipes, which finish in the same cycle
+  logic mul_start;
+  logic fmisc_start;
+  logic mid_start;
+  lg_op_t [MidStages-1:0] mid_q;
+  lg_row_data_t [MidStages-1:0] mid_vs3_q;
+  lg_row_data_t mul_result;
+  lg_row_data_t fmisc_result;
+  fflags_t fmisc_flags;
+  lg_row_data_t mid_result;
+  fflags_t mid_flags;
+  logic mid_last_live;
 
-  assign fp_start = x_live && !x_integer;
+  assign mul_start   = x_live && (x_q.fu == FuMul);
+  assign fmisc_start = x_live && (x_q.fu == FuFmisc);
+  assign mid_start   = mul_start || fmisc_start;
 
-  sph_lg_fpu u_fpu (
+  sph_lg_mul u_mul (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .in_valid_i(fp_start),
+      .in_valid_i(mul_start),
+      .op_i      (x_q.op),
+      .sew64_i   (x_q.sew64),
+      .op1_i     (x_op1_q),
+      .vs2_i     (x_vs2_q),
+      .vs3_i     (x_vs3_q),
+      .result_o  (mul_result)
+  );
+
+  sph_lg_fmisc u_fmisc (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .in_valid_i(fmisc_start),
       .op_i      (x_q.op),
       .sew64_i   (x_q.sew64),
       .rm_i      (x_q.frm),
       .active_i  (x_q.active),
       .op1_i     (x_op1_q),
       .vs2_i     (x_vs2_q),
-      .result_o  (fp_result),
-      .flags_o   (fp_flags)
+      .result_o  (fmisc_result),
+      .flags_o   (fmisc_flags)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fp_q[0] <= '0;
+      mid_q[0] <= '0;
     end else begin
-      fp_q[0] <= x_q;
-      fp_q[0].valid <= fp_start;
+      mid_q[0] <= x_q;
+      mid_q[0].valid <= mid_start;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (fp_start) fp_vs3_q[0] <= x_vs3_q;
+    if (mid_start) mid_vs3_q[0] <= x_vs3_q;
   end
 
-  for (genvar s = 1; s < FpStages; s++) begin : g_fp_stage
+  for (genvar s = 1; s < MidStages; s++) begin : g_mid_stage
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        fp_q[s] <= '0;
+        mid_q[s] <= '0;
       end else begin
-        fp_q[s] <= fp_q[s-1];
-        fp_q[s].valid <= fp_q[s-1].valid && is_live(
-            fp_q[s-1].ctx,
-            fp_q[s-1].epoch,
+        mid_q[s] <= mid_q[s-1];
+        mid_q[s].valid <= mid_q[s-1].valid && is_live(
+            mid_q[s-1].ctx,
+            mid_q[s-1].epoch,
             ctu_all_flush_i.valid,
             ctu_all_flush_i.ctx,
             ctu_all_epoch_i
@@ -390,14 +437,82 @@ module sph_lane_group
     end
 
     always_ff @(posedge clk_i) begin
-      if (fp_q[s-1].valid) fp_vs3_q[s] <= fp_vs3_q[s-1];
+      if (mid_q[s-1].valid) mid_vs3_q[s] <= mid_vs3_q[s-1];
     end
   end
 
-  assign fp_collide = fp_q[FpCollideStage].valid;
-  assign fp_last_live = fp_q[FpLast].valid && is_live(
-      fp_q[FpLast].ctx,
-      fp_q[FpLast].epoch,
+  assign mid_last_live = mid_q[MidLast].valid && is_live(
+      mid_q[MidLast].ctx,
+      mid_q[MidLast].epoch,
+      ctu_all_flush_i.valid,
+      ctu_all_flush_i.ctx,
+      ctu_all_epoch_i
+  );
+  assign mid_result = (mid_q[MidLast].fu == FuMul) ? mul_result : fmisc_result;
+  assign mid_flags = (mid_q[MidLast].fu == FuMul) ? '0 : fmisc_flags;
+
+  // FMA pipe
+  logic fma_start;
+  lg_op_t [FmaStages-1:0] fma_q;
+  lg_row_data_t [FmaStages-1:0] fma_vs3_q;
+  lg_row_data_t fma_result;
+  fflags_t fma_flags;
+  logic fma_last_live;
+
+  assign fma_start = x_live && (x_q.fu == FuFma);
+
+  sph_lg_fpu u_fpu (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .in_valid_i(fma_start),
+      .op_i      (x_q.op),
+      .sew64_i   (x_q.sew64),
+      .rm_i      (x_q.frm),
+      .active_i  (x_q.active),
+      .op1_i     (x_op1_q),
+      .vs2_i     (x_vs2_q),
+      .vs3_i     (x_vs3_q),
+      .result_o  (fma_result),
+      .flags_o   (fma_flags)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fma_q[0] <= '0;
+    end else begin
+      fma_q[0] <= x_q;
+      fma_q[0].valid <= fma_start;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fma_start) fma_vs3_q[0] <= x_vs3_q;
+  end
+
+  for (genvar s = 1; s < FmaStages; s++) begin : g_fma_stage
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fma_q[s] <= '0;
+      end else begin
+        fma_q[s] <= fma_q[s-1];
+        fma_q[s].valid <= fma_q[s-1].valid && is_live(
+            fma_q[s-1].ctx,
+            fma_q[s-1].epoch,
+            ctu_all_flush_i.valid,
+            ctu_all_flush_i.ctx,
+            ctu_all_epoch_i
+        );
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (fma_q[s-1].valid) fma_vs3_q[s] <= fma_vs3_q[s-1];
+    end
+  end
+
+  assign fma_last_live = fma_q[FmaLast].valid && is_live(
+      fma_q[FmaLast].ctx,
+      fma_q[FmaLast].epoch,
       ctu_all_flush_i.valid,
       ctu_all_flush_i.ctx,
       ctu_all_epoch_i
@@ -437,13 +552,18 @@ module sph_lane_group
     wb_data_d = merge_halves(x_q.active, alu_result, x_vs3_q);
     wb_flags_d = '0;
     wb_en = 1'b0;
-    if (x_live && x_integer) begin
+    if (x_live && x_alu) begin
       wb_d.valid = 1'b1;
       wb_en = 1'b1;
-    end else if (fp_last_live) begin
-      wb_d = wb_step(fp_q[FpLast]);
-      wb_data_d = merge_halves(fp_q[FpLast].active, fp_result, fp_vs3_q[FpLast]);
-      wb_flags_d = fp_flags;
+    end else if (mid_last_live) begin
+      wb_d = wb_step(mid_q[MidLast]);
+      wb_data_d = merge_halves(mid_q[MidLast].active, mid_result, mid_vs3_q[MidLast]);
+      wb_flags_d = mid_flags;
+      wb_en = 1'b1;
+    end else if (fma_last_live) begin
+      wb_d = wb_step(fma_q[FmaLast]);
+      wb_data_d = merge_halves(fma_q[FmaLast].active, fma_result, fma_vs3_q[FmaLast]);
+      wb_flags_d = fma_flags;
       wb_en = 1'b1;
     end
   end
@@ -470,12 +590,15 @@ module sph_lane_group
   bank_t arith_next_bank;
 
   always_comb begin
-    if (x_q.valid && x_integer) begin
+    if (x_q.valid && x_alu) begin
       arith_next_valid = 1'b1;
       arith_next_bank  = bank_of(x_q.vd[0], x_q.row);
+    end else if (mid_q[MidLast].valid) begin
+      arith_next_valid = 1'b1;
+      arith_next_bank  = bank_of(mid_q[MidLast].vd[0], mid_q[MidLast].row);
     end else begin
-      arith_next_valid = fp_q[FpLast].valid;
-      arith_next_bank  = bank_of(fp_q[FpLast].vd[0], fp_q[FpLast].row);
+      arith_next_valid = fma_q[FmaLast].valid;
+      arith_next_bank  = bank_of(fma_q[FmaLast].vd[0], fma_q[FmaLast].row);
     end
   end
 
@@ -906,6 +1029,6 @@ module sph_lane_group
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{lg_id_i, ctu_all_flush_i};
+  assign unused_inputs = ^ctu_all_flush_i;
 
 endmodule

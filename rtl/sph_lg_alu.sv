@@ -3,28 +3,57 @@
 module sph_lg_alu
   import sph_pkg::*;
 (
-    input  op_e          op_i,
-    input  logic         sew64_i,
-    input  lg_row_data_t op1_i,
-    input  lg_row_data_t vs2_i,
-    output lg_row_data_t result_o
+    input  op_e                op_i,
+    input  logic               sew64_i,
+    input  lg_id_t             lg_id_i,
+    input  row_t               row_i,
+    input  logic         [2:0] uop_idx_i,
+    input  lg_row_data_t       op1_i,
+    input  lg_row_data_t       vs2_i,
+    output lg_row_data_t       result_o
 );
 
   localparam int HalfW = 32;
+  localparam int LaneW = (LanesPerLg > 1) ? $clog2(LanesPerLg) : 1;
+  localparam int Shamt64W = $clog2(WordW);
+  localparam int Shamt32W = $clog2(HalfW);
+
+  logic signed_compare;
+  logic take_vs2_when_ge;
+
+  assign signed_compare   = (op_i == OpMin) || (op_i == OpMax);
+  assign take_vs2_when_ge = (op_i == OpMaxu) || (op_i == OpMax);
 
   for (genvar l = 0; l < LanesPerLg; l++) begin : g_lane
     logic [WordW-1:0] op1;
     logic [WordW-1:0] vs2;
+    logic [WordW-1:0] sign_flip;
     logic [WordW-1:0] lhs;
     logic [WordW-1:0] rhs;
     logic [HalfW:0] low_sum;
-    logic [HalfW-1:0] high_sum;
+    logic [HalfW:0] high_sum;
     logic carry_in;
     logic high_carry_in;
     logic [WordW-1:0] sum;
+    logic [1:0] vs2_ge;
+    logic [WordW-1:0] min_max;
+    logic [WordW-1:0] shift64;
+    logic [WordW-1:0] shift32;
+    logic [WordW-1:0] index;
+    logic [LaneW-1:0] lane;
 
-    assign op1 = op1_i[l*WordW+:WordW];
-    assign vs2 = vs2_i[l*WordW+:WordW];
+    assign op1  = op1_i[l*WordW+:WordW];
+    assign vs2  = vs2_i[l*WordW+:WordW];
+    assign lane = LaneW'(l);
+
+    // Bias signed compares so that an unsigned carry orders them
+    always_comb begin
+      sign_flip = '0;
+      if (signed_compare) begin
+        sign_flip[WordW-1] = 1'b1;
+        sign_flip[HalfW-1] = !sew64_i;
+      end
+    end
 
     // Form the adder inputs, subtracting by inverting the right operand
     always_comb begin
@@ -41,6 +70,11 @@ module sph_lg_alu
           rhs = ~vs2;
           carry_in = 1'b1;
         end
+        OpMinu, OpMin, OpMaxu, OpMax: begin
+          lhs = vs2 ^ sign_flip;
+          rhs = ~(op1 ^ sign_flip);
+          carry_in = 1'b1;
+        end
         default: ;
       endcase
     end
@@ -48,8 +82,54 @@ module sph_lg_alu
     // Split the carry chain at SEW 32
     assign low_sum = {1'b0, lhs[HalfW-1:0]} + {1'b0, rhs[HalfW-1:0]} + (HalfW + 1)'(carry_in);
     assign high_carry_in = sew64_i ? low_sum[HalfW] : carry_in;
-    assign high_sum = lhs[WordW-1:HalfW] + rhs[WordW-1:HalfW] + HalfW'(high_carry_in);
-    assign sum = {high_sum, low_sum[HalfW-1:0]};
+    assign high_sum = {1'b0, lhs[WordW-1:HalfW]} + {1'b0, rhs[WordW-1:HalfW]} +
+        (HalfW + 1)'(high_carry_in);
+    assign sum = {high_sum[HalfW-1:0], low_sum[HalfW-1:0]};
+
+    // Pick min or max per element from the carry out
+    assign vs2_ge[0] = sew64_i ? high_sum[HalfW] : low_sum[HalfW];
+    assign vs2_ge[1] = high_sum[HalfW];
+
+    for (genvar k = 0; k < 2; k++) begin : g_min_max
+      assign min_max[k*HalfW+:HalfW] = (vs2_ge[k] == take_vs2_when_ge) ?
+          vs2[k*HalfW+:HalfW] : op1[k*HalfW+:HalfW];
+    end
+
+    // Shift by the low bits of each element of op1
+    always_comb begin
+      case (op_i)
+        OpSll:   shift64 = vs2 << op1[Shamt64W-1:0];
+        OpSrl:   shift64 = vs2 >> op1[Shamt64W-1:0];
+        default: shift64 = $signed(vs2) >>> op1[Shamt64W-1:0];
+      endcase
+    end
+
+    for (genvar k = 0; k < 2; k++) begin : g_shift32
+      logic [HalfW-1:0] value;
+      logic [Shamt32W-1:0] amount;
+
+      assign value  = vs2[k*HalfW+:HalfW];
+      assign amount = op1[k*HalfW+:Shamt32W];
+
+      always_comb begin
+        case (op_i)
+          OpSll:   shift32[k*HalfW+:HalfW] = value << amount;
+          OpSrl:   shift32[k*HalfW+:HalfW] = value >> amount;
+          default: shift32[k*HalfW+:HalfW] = $signed(value) >>> amount;
+        endcase
+      end
+    end
+
+    // Number the elements of the register from the layout position
+    always_comb begin
+      index = '0;
+      if (sew64_i) begin
+        index = WordW'({uop_idx_i, row_i, lg_id_i, lane});
+      end else begin
+        index[HalfW-1:0] = HalfW'({uop_idx_i, row_i, lg_id_i, lane, 1'b0});
+        index[WordW-1:HalfW] = HalfW'({uop_idx_i, row_i, lg_id_i, lane, 1'b1});
+      end
+    end
 
     always_comb begin
       case (op_i)
@@ -57,6 +137,10 @@ module sph_lg_alu
         OpAnd: result_o[l*WordW+:WordW] = vs2 & op1;
         OpOr: result_o[l*WordW+:WordW] = vs2 | op1;
         OpXor: result_o[l*WordW+:WordW] = vs2 ^ op1;
+        OpSll, OpSrl, OpSra: result_o[l*WordW+:WordW] = sew64_i ? shift64 : shift32;
+        OpMinu, OpMin, OpMaxu, OpMax: result_o[l*WordW+:WordW] = min_max;
+        OpMv: result_o[l*WordW+:WordW] = op1;
+        OpId: result_o[l*WordW+:WordW] = index;
         OpCopy: result_o[l*WordW+:WordW] = vs2;
         default: result_o[l*WordW+:WordW] = '0;
       endcase

@@ -551,8 +551,8 @@ package sph_pkg;
   // Nominal lane group latencies, op accepted to VRF write
   localparam int LatAlu = 4;
   localparam int LatMul = 6;
-  localparam int LatFma = 9;
-  localparam int LatFmisc = 5;
+  localparam int LatFma = 10;
+  localparam int LatFmisc = 6;
 
   // Per-context configuration
   typedef struct packed {

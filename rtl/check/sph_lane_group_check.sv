@@ -24,9 +24,14 @@ module sph_lane_group_check
     input logic         d_live,
     input logic         x_valid,
     input logic         x_live,
-    input logic         x_integer,
-    input logic         fp_last_valid,
-    input logic         fp_last_live,
+    input logic         x_alu,
+    input logic         mid_start,
+    input logic         fma_start,
+    input logic         mid_last_valid,
+    input logic         mid_last_live,
+    input logic         fma_last_valid,
+    input logic         fma_last_live,
+    input logic         wb_slot_next,
     input logic         wb_valid,
     input logic         wb_live,
     input ctx_t         wb_ctx,
@@ -46,6 +51,8 @@ module sph_lane_group_check
 );
 
   localparam int XluReadLatency = 3;
+  localparam int MidStages = 2;
+  localparam int FmaStages = 6;
   localparam int MaxCollectCycles = 64;
   localparam int NumEpochs = 1 << EpochW;
 
@@ -79,14 +86,28 @@ module sph_lane_group_check
                    e0_rd_go |=> !(wb_live && (wb_bank == e1_bank)));
 
   // Finish at most one arithmetic row, and so at most one done, per cycle
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(x_valid && x_integer && fp_last_valid));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {x_valid && x_alu, mid_last_valid, fma_last_valid}
+  ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid |-> wb_live);
 
   // Move every live row on to write-back
   assert property (@(posedge clk_i) disable iff (!rst_ni) c_go |=> d_valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni) d_live |=> x_valid);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) x_live && x_integer |=> wb_valid);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fp_last_live |=> wb_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) x_live && x_alu |=> wb_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mid_last_live |=> wb_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fma_last_live |=> wb_valid);
+
+  // Finish each pipe after its own fixed depth
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mid_last_valid |-> $past(
+      mid_start, MidStages
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fma_last_valid |-> $past(
+      fma_start, FmaStages
+  ));
+
+  // Write back only in a cycle that the collector claimed
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_valid |-> $past(wb_slot_next));
 
   // Bound the time a live step waits in the collector
   logic [$clog2(MaxCollectCycles+1)-1:0] collect_wait_q;
@@ -147,9 +168,14 @@ bind sph_lane_group sph_lane_group_check u_lane_group_check (
     .d_live              (d_live),
     .x_valid             (x_q.valid),
     .x_live              (x_live),
-    .x_integer           (x_integer),
-    .fp_last_valid       (fp_q[4].valid),
-    .fp_last_live        (fp_last_live),
+    .x_alu               (x_alu),
+    .mid_start           (mid_start),
+    .fma_start           (fma_start),
+    .mid_last_valid      (mid_q[1].valid),
+    .mid_last_live       (mid_last_live),
+    .fma_last_valid      (fma_q[5].valid),
+    .fma_last_live       (fma_last_live),
+    .wb_slot_next        (wb_slot_q[1]),
     .wb_valid            (wb_q.valid),
     .wb_live             (wb_live),
     .wb_ctx              (wb_q.ctx),
