@@ -687,13 +687,13 @@ package sph_ref_pkg;
       case (funct3)
         Opivv, Opivx, Opivi: begin
           case (funct6)
-            F6Sll: alu = AluSll;
-            F6Srl: alu = AluSrl;
-            F6Sra: alu = AluSra;
-            F6Minu: alu = AluMinu;
-            F6Min: alu = AluMin;
-            F6Maxu: alu = AluMaxu;
-            F6Max: alu = AluMax;
+            F6Sll:   alu = AluSll;
+            F6Srl:   alu = AluSrl;
+            F6Sra:   alu = AluSra;
+            F6Minu:  alu = AluMinu;
+            F6Min:   alu = AluMin;
+            F6Maxu:  alu = AluMaxu;
+            F6Max:   alu = AluMax;
             F6Mv: begin
               // vmerge is the masked encoding, and vs2 must be v0
               if (!vm || vs2 != 0) return 1'b0;
@@ -722,18 +722,18 @@ package sph_ref_pkg;
         end
         Opfvv, Opfvf: begin
           case (funct6)
-            F6Fmul: alu = AluFmul;
-            F6Fmacc: alu = AluFmacc;
+            F6Fmul:   alu = AluFmul;
+            F6Fmacc:  alu = AluFmacc;
             F6Fnmacc: alu = AluFnmacc;
-            F6Fmsac: alu = AluFmsac;
+            F6Fmsac:  alu = AluFmsac;
             F6Fnmsac: alu = AluFnmsac;
-            F6Fmadd: alu = AluFmadd;
+            F6Fmadd:  alu = AluFmadd;
             F6Fnmadd: alu = AluFnmadd;
-            F6Fmsub: alu = AluFmsub;
+            F6Fmsub:  alu = AluFmsub;
             F6Fnmsub: alu = AluFnmsub;
-            F6Fmin: alu = AluFmin;
-            F6Fmax: alu = AluFmax;
-            F6Fsgnj: alu = AluFsgnj;
+            F6Fmin:   alu = AluFmin;
+            F6Fmax:   alu = AluFmax;
+            F6Fsgnj:  alu = AluFsgnj;
             F6Fsgnjn: alu = AluFsgnjn;
             F6Fsgnjx: alu = AluFsgnjx;
             F6Mv: begin
@@ -756,7 +756,7 @@ package sph_ref_pkg;
               if (funct3 != Opfvv || vs1 != UnaryFclass) return 1'b0;
               alu = AluFclass;
             end
-            default: return 1'b0;
+            default:  return 1'b0;
           endcase
         end
         default: return 1'b0;
@@ -836,10 +836,9 @@ package sph_ref_pkg;
     endfunction
 
     // One element. a is vs2, b is vs1 or the scalar, c is the old vd.
-    protected function longint unsigned element_op(sph_ref_alu_e alu, longint unsigned a,
-                                                   longint unsigned b, longint unsigned c,
-                                                   longint unsigned index, int sew, int frm,
-                                                   output int flags);
+    protected function longint unsigned element_op(
+        sph_ref_alu_e alu, longint unsigned a, longint unsigned b, longint unsigned c,
+        longint unsigned index, int sew, int frm, output int flags);
       bit sew64 = sew == 64;
       int top = sew - 1;
       int shift = int'(b) & (sew - 1);
@@ -860,15 +859,15 @@ package sph_ref_pkg;
         AluFrsub: return sph_ref_fp_addsub(b, a, 1, sew64, frm, flags);
 
         // Shifts, min and max
-        AluSll: return a << shift;
-        AluSrl: return a >> shift;
-        AluSra: return a_signed >>> shift;
+        AluSll:  return a << shift;
+        AluSrl:  return a >> shift;
+        AluSra:  return a_signed >>> shift;
         AluMinu: return a < b ? a : b;
-        AluMin: return a_signed < b_signed ? a : b;
+        AluMin:  return a_signed < b_signed ? a : b;
         AluMaxu: return a > b ? a : b;
-        AluMax: return a_signed > b_signed ? a : b;
-        AluMv: return b;
-        AluId: return index;
+        AluMax:  return a_signed > b_signed ? a : b;
+        AluMv:   return b;
+        AluId:   return index;
 
         // Integer multiply and multiply-add
         AluMul: return a * b;
@@ -881,20 +880,20 @@ package sph_ref_pkg;
         AluNmsub: return a - b * c;
 
         // FP multiply and FMA, with vs1 or the scalar as the first factor
-        AluFmul: return sph_ref_fp_fma(b, a, 0, 0, 0, 0, sew64, frm, flags);
-        AluFmacc: return sph_ref_fp_fma(b, a, c, 0, 0, 1, sew64, frm, flags);
+        AluFmul:   return sph_ref_fp_fma(b, a, 0, 0, 0, 0, sew64, frm, flags);
+        AluFmacc:  return sph_ref_fp_fma(b, a, c, 0, 0, 1, sew64, frm, flags);
         AluFnmacc: return sph_ref_fp_fma(b, a, c, 1, 1, 1, sew64, frm, flags);
-        AluFmsac: return sph_ref_fp_fma(b, a, c, 0, 1, 1, sew64, frm, flags);
+        AluFmsac:  return sph_ref_fp_fma(b, a, c, 0, 1, 1, sew64, frm, flags);
         AluFnmsac: return sph_ref_fp_fma(b, a, c, 1, 0, 1, sew64, frm, flags);
-        AluFmadd: return sph_ref_fp_fma(b, c, a, 0, 0, 1, sew64, frm, flags);
+        AluFmadd:  return sph_ref_fp_fma(b, c, a, 0, 0, 1, sew64, frm, flags);
         AluFnmadd: return sph_ref_fp_fma(b, c, a, 1, 1, 1, sew64, frm, flags);
-        AluFmsub: return sph_ref_fp_fma(b, c, a, 0, 1, 1, sew64, frm, flags);
+        AluFmsub:  return sph_ref_fp_fma(b, c, a, 0, 1, 1, sew64, frm, flags);
         AluFnmsub: return sph_ref_fp_fma(b, c, a, 1, 0, 1, sew64, frm, flags);
 
         // FP min, max, sign injection and classify
-        AluFmin: return fp_min_max(a, b, sew, 1'b0, flags);
-        AluFmax: return fp_min_max(a, b, sew, 1'b1, flags);
-        AluFsgnj: return (a & ~sign_bit) | (b & sign_bit);
+        AluFmin:   return fp_min_max(a, b, sew, 1'b0, flags);
+        AluFmax:   return fp_min_max(a, b, sew, 1'b1, flags);
+        AluFsgnj:  return (a & ~sign_bit) | (b & sign_bit);
         AluFsgnjn: return (a & ~sign_bit) | (~b & sign_bit);
         AluFsgnjx: return a ^ (b & sign_bit);
         AluFclass: return fp_class(a, sew);
@@ -1798,19 +1797,26 @@ package sph_ref_pkg;
 
     protected function void gen_int();
       int lmul;
+      bit vm;
+      int vd;
+      int vs2;
+      int vs1;
+      int imm;
+      int rs1;
+      longint unsigned scalar;
+      bit [31:0] insn;
       if (arith_extended_legal && $urandom_range(0, 99) < 60) begin
         gen_int_extended();
         return;
       end
       lmul = shadow.get_lmul(prog_ctx);
-      bit vm = $urandom_range(0, 99) >= mask_percent;
-      int vd = random_group(lmul, !vm);
-      int vs2 = random_group(lmul, 1'b0);
-      int vs1 = random_group(lmul, 1'b0);
-      int imm = $urandom_range(0, 31);
-      int rs1 = random_reg();
-      longint unsigned scalar = {$urandom, $urandom};
-      bit [31:0] insn;
+      vm = $urandom_range(0, 99) >= mask_percent;
+      vd = random_group(lmul, !vm);
+      vs2 = random_group(lmul, 1'b0);
+      vs1 = random_group(lmul, 1'b0);
+      imm = $urandom_range(0, 31);
+      rs1 = random_reg();
+      scalar = {$urandom, $urandom};
 
       case ($urandom_range(
           0, 15
@@ -1838,18 +1844,23 @@ package sph_ref_pkg;
 
     protected function void gen_fp();
       int lmul;
+      bit vm;
+      int vd;
+      int vs2;
+      int vs1;
+      int rs1;
+      longint unsigned fscalar;
+      bit [31:0] insn;
       if (arith_extended_legal && $urandom_range(0, 99) < 70) begin
         gen_fp_extended();
         return;
       end
       lmul = shadow.get_lmul(prog_ctx);
-      bit vm = $urandom_range(0, 99) >= mask_percent;
-      int vd = random_group(lmul, !vm);
-      int vs2 = random_group(lmul, 1'b0);
-      int vs1 = random_group(lmul, 1'b0);
-      int rs1 = random_reg();
-      longint unsigned fscalar;
-      bit [31:0] insn;
+      vm   = $urandom_range(0, 99) >= mask_percent;
+      vd   = random_group(lmul, !vm);
+      vs2  = random_group(lmul, 1'b0);
+      vs1  = random_group(lmul, 1'b0);
+      rs1  = random_reg();
 
       if (shadow.get_sew(prog_ctx) == 64) fscalar = random_fp64();
       else fscalar = {32'hFFFF_FFFF, random_fp32()};
@@ -1890,16 +1901,16 @@ package sph_ref_pkg;
       case ($urandom_range(
           0, 33
       ))
-        0: insn = vsll_vv(vd, vs2, vs1, vm);
-        1: insn = vsll_vx(vd, vs2, rs1, vm);
-        2: insn = vsll_vi(vd, vs2, imm, vm);
-        3: insn = vsrl_vv(vd, vs2, vs1, vm);
-        4: insn = vsrl_vx(vd, vs2, rs1, vm);
-        5: insn = vsrl_vi(vd, vs2, imm, vm);
-        6: insn = vsra_vv(vd, vs2, vs1, vm);
-        7: insn = vsra_vx(vd, vs2, rs1, vm);
-        8: insn = vsra_vi(vd, vs2, imm, vm);
-        9: insn = vminu_vv(vd, vs2, vs1, vm);
+        0:  insn = vsll_vv(vd, vs2, vs1, vm);
+        1:  insn = vsll_vx(vd, vs2, rs1, vm);
+        2:  insn = vsll_vi(vd, vs2, imm, vm);
+        3:  insn = vsrl_vv(vd, vs2, vs1, vm);
+        4:  insn = vsrl_vx(vd, vs2, rs1, vm);
+        5:  insn = vsrl_vi(vd, vs2, imm, vm);
+        6:  insn = vsra_vv(vd, vs2, vs1, vm);
+        7:  insn = vsra_vx(vd, vs2, rs1, vm);
+        8:  insn = vsra_vi(vd, vs2, imm, vm);
+        9:  insn = vminu_vv(vd, vs2, vs1, vm);
         10: insn = vminu_vx(vd, vs2, rs1, vm);
         11: insn = vmin_vv(vd, vs2, vs1, vm);
         12: insn = vmin_vx(vd, vs2, rs1, vm);
