@@ -26,16 +26,17 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall lint/verilator.vlt --top-module
 VERILATOR_TB := $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal \
 	-Wno-lint -Wno-style --top-module sph_tb -CFLAGS -O1 -x-assign unique -x-initial unique
 
-.PHONY: all ci lint lint-format test test-header test-verilator test-sim elab coverage clean \
+.PHONY: all ci lint lint-format test test-header test-fpu test-verilator test-sim elab coverage clean \
 	$(addprefix test-verilator-,$(BUILDS)) $(addprefix test-sim-,$(BUILDS)) $(addprefix lint-,$(BUILDS)) \
 	$(addprefix elab-,$(BUILDS))
 
 all: ci
 
-ci: lint test elab coverage
+ci: lint test elab coverage formal
 
 # Lint both builds and check the formatting
-SV_FILES := $(wildcard rtl/*.sv rtl/check/*.sv rtl/models/*.sv dv/tb/*.sv dv/tests/*.sv dv/model/*.sv)
+SV_FILES := $(wildcard rtl/*.sv rtl/check/*.sv rtl/models/*.sv dv/tb/*.sv dv/tests/*.sv dv/model/*.sv \
+	dv/unit/*/*.sv formal/*.sv)
 VERIBLE_FORMAT ?= verible-verilog-format
 
 lint: $(addprefix lint-,$(BUILDS)) lint-format
@@ -59,7 +60,26 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	$(ELAB_CMD) $(ELAB_MODELS_FLAG) $(shell cat $(MODELS_F)) -f $(RTL_$*)
 
 # Self-checking tests in Verilator and in the simulator, both builds
-test: test-header test-verilator test-sim
+test: test-header test-fpu test-verilator test-sim
+
+# FP units against SoftFloat vectors
+FPU_TB_F := dv/unit/fpu/sph_fpu_tb.f
+FPU_VECTORS := dv/tests/cases/fpu/fma.vec dv/tests/cases/fpu/fmisc.vec
+FPU_SEED ?= 1
+VERILATOR_FPU := $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint \
+	-Wno-style --top-module sph_fpu_tb -CFLAGS -O1 -x-assign unique -x-initial unique
+
+$(FPU_VECTORS):
+	$(PYTHON) dv/unit/fpu/gen_vectors.py --out dv/tests/cases/fpu
+
+test-fpu: $(FPU_VECTORS)
+	@mkdir -p $(BUILD)/fpu_tb
+	@echo "test: FP units, verilator"
+	$(VERILATOR_FPU) -Mdir $(BUILD)/fpu_tb/verilator -o sim -f $(FPU_TB_F) \
+	  > $(BUILD)/fpu_tb/verilator_build.log 2>&1 || { tail -40 $(BUILD)/fpu_tb/verilator_build.log; exit 1; }
+	$(BUILD)/fpu_tb/verilator/sim +seed=$(FPU_SEED) +verilator+rand+reset+2 +verilator+seed+$(FPU_SEED)
+	@echo "test: FP units, simulator"
+	$(call SIM_UNIT_RUN,sph_fpu_tb,$(FPU_SEED),$(BUILD)/fpu_tb/cache) -f $(FPU_TB_F) +seed=$(FPU_SEED)
 
 # Register header against the register table
 test-header:
@@ -104,7 +124,7 @@ clean:
 # Synthesize and time the large build as a whole, outside CI
 SYNTH_UNITS ?= sph_issue sph_rs_bank sph_lane_group sph_xlu sph_isc sph_lsq sph_ctu sph_cfg
 
-.PHONY: synth synth-units model
+.PHONY: synth synth-units model formal
 
 synth:
 	@echo "synth: sph_vpu, large build"
@@ -121,6 +141,10 @@ $(addprefix synth-unit-,$(SYNTH_UNITS)): synth-unit-%:
 	@echo "synth: $*, large build"
 	@mkdir -p $(BUILD)/syn/$*
 	@$(call SYNTH_RUN,$*,$(BUILD)/syn/$*,$(RTL_large))
+
+# Formal proofs at small sizes
+formal:
+	formal/run.sh
 
 # Model-check the memory ordering rules, outside CI
 model:
