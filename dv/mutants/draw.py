@@ -44,6 +44,19 @@ UNITS = {
 }
 
 
+def nba_end(code):
+    """Index past the first <= outside parentheses, or 0 if there is none."""
+    depth = 0
+    for index, char in enumerate(code):
+        if char == "(":
+            depth += 1
+        elif char == ")":
+            depth -= 1
+        elif depth == 0 and code.startswith("<=", index) and not code.lstrip().startswith("assign"):
+            return index + 2
+    return 0
+
+
 def candidates(root):
     rows = []
     for unit, pattern in UNITS.items():
@@ -54,11 +67,15 @@ def candidates(root):
             for number, text in enumerate(path.read_text().splitlines(), 1):
                 if SKIP.match(text) or "<=" not in text and "=" not in text and "if" not in text:
                     continue
+                code = text.split("//", 1)[0]
+                # Skip the assignment arrow of a nonblocking assignment
+                skip = nba_end(code)
                 for old, new in OPERATORS:
-                    if old in text.split("//", 1)[0]:
+                    at = code.find(old, skip)
+                    if at >= 0:
                         kind = "control" if CONTROL.search(text) else "data"
                         rows.append((unit, str(path.relative_to(root)), number, kind, text,
-                                     text.replace(old, new, 1)))
+                                     text[:at] + new + text[at + len(old):]))
                         break
     return rows
 

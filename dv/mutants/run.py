@@ -1,0 +1,99 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the RTL and run its test."""
+
+import argparse
+import pathlib
+import shutil
+import subprocess
+import sys
+
+
+def read_table(path):
+    lines = pathlib.Path(path).read_text().splitlines()
+    header = lines[0].split("\t")
+    return [dict(zip(header, line.split("\t"))) for line in lines[1:] if line.strip()]
+
+
+def make_copy(row, work):
+    """Copy rtl/ and apply the row's one-line fault; None if the line is gone."""
+    if work.exists():
+        shutil.rmtree(work)
+    shutil.copytree("rtl", work / "rtl")
+    path = work / row["file"]
+    text = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(text) or text[index].strip() != row["old"]:
+        return None
+    indent = text[index][: len(text[index]) - len(text[index].lstrip())]
+    text[index] = indent + row["new"] + "\n"
+    path.write_text("".join(text))
+    return work
+
+
+def run_test(cmd, work, test, timeout):
+    files = {}
+    for name in ("sph_vpu_large.f", "sph_vpu_small.f", "sph_check.f", "sph_models.f"):
+        original = pathlib.Path("rtl") / name
+        copy = work / "rtl" / name
+        copy.write_text("".join(
+            (str(work / line.strip()) + "\n") if line.strip().startswith("rtl/") else line
+            for line in original.read_text().splitlines(keepends=True)))
+        files[name.replace(".f", "").replace("sph_", "")] = copy
+    line = cmd.format(test=test, rtl=files["vpu_large"], check=files["check"],
+                      models=files["models"], cache=work / "cache")
+    log = work / f"{test}.log"
+    try:
+        with open(log, "w") as out:
+            code = subprocess.run(line, shell=True, stdout=out, stderr=subprocess.STDOUT,
+                                  timeout=timeout).returncode
+    except subprocess.TimeoutExpired:
+        return "time-out", log
+    text = log.read_text(errors="replace")
+    if "reset released" not in text:
+        return "build error", log
+    if code == 0 and f"TEST PASSED: {test}" in text:
+        return "survived", log
+    return "killed", log
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default="dv/mutants/table.tsv")
+    parser.add_argument("--run", required=True,
+                        help="simulator command with {test}, {rtl}, {check}, {models}, {cache}")
+    parser.add_argument("--units", default="", help="comma-separated units, all if empty")
+    parser.add_argument("--tests", default="dv/tests/list.txt",
+                        help="tests tried in order for rows that name none")
+    parser.add_argument("--work", default="build/mutants")
+    parser.add_argument("--timeout", type=int, default=300)
+    args = parser.parse_args()
+
+    units = {u for u in args.units.split(",") if u}
+    rows = [r for r in read_table(args.table) if not units or r["unit"] in units]
+    all_tests = [t.split()[0] for t in pathlib.Path(args.tests).read_text().splitlines()
+                 if t.strip() and not t.startswith("#")]
+    killed = failed = 0
+    for row in rows:
+        work = make_copy(row, pathlib.Path(args.work) / row["id"])
+        if work is None:
+            print(f"{row['id']} {row['unit']}: line gone, not run", flush=True)
+            failed += 1
+            continue
+        tests = [row["test"]] if row.get("test") else all_tests
+        verdict, log = "survived", None
+        for test in tests:
+            verdict, log = run_test(args.run, work, test, args.timeout)
+            if verdict != "survived":
+                break
+        if verdict == "killed":
+            killed += 1
+            print(f"{row['id']} {row['unit']}: killed by {test}", flush=True)
+        else:
+            failed += 1
+            print(f"{row['id']} {row['unit']}: {verdict} ({log})", flush=True)
+    print(f"{killed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
