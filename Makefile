@@ -124,7 +124,7 @@ clean:
 # Synthesize and time the large build as a whole, outside CI
 SYNTH_UNITS ?= sph_issue sph_rs_bank sph_lane_group sph_xlu sph_isc sph_lsq sph_ctu sph_cfg
 
-.PHONY: synth synth-units model formal
+.PHONY: synth synth-units model formal mutants
 
 synth:
 	@echo "synth: sph_vpu, large build"
@@ -141,6 +141,12 @@ $(addprefix synth-unit-,$(SYNTH_UNITS)): synth-unit-%:
 	@echo "synth: $*, large build"
 	@mkdir -p $(BUILD)/syn/$*
 	@$(call SYNTH_RUN,$*,$(BUILD)/syn/$*,$(RTL_large))
+
+# Deliberate one-line faults, each run against its test in the simulator
+mutants:
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --work $(BUILD)/mutants \
+	  --run "$(call SIM_RUN,1,{cache}) -f {rtl} -f {check} -f {models} -f $(TB_F) $(TB_C) \
+	    +test={test} +seed=1"
 
 # Formal proofs at small sizes
 formal:

@@ -111,12 +111,12 @@ def main():
         picked += shuf(pool, args.seed, args.count // 2)
     print(f"drew {len(picked)} lines from {len(keys)} candidates")
 
-    header = "id\tunit\tfile\tline\tkind\told\tnew\ttest"
-    start = len(existing)
+    header = "id\tunit\tfile\tline\tkind\told\tnew\ttest\twaiver"
+    start = max([int(r.split("\t")[0][1:]) for r in existing] or [0])
     out = [header] + existing
     for index, key in enumerate(picked, start + 1):
         unit, path, number, kind, old, new = by_key[key]
-        out.append(f"M{index:02d}\t{unit}\t{path}\t{number}\t{kind}\t{old.strip()}\t{new.strip()}\t")
+        out.append(f"M{index:02d}\t{unit}\t{path}\t{number}\t{kind}\t{old.strip()}\t{new.strip()}\t\t")
     table.write_text("\n".join(out) + "\n")
     print(f"wrote {table}")
     return 0

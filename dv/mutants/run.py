@@ -2,6 +2,7 @@
 """Apply each mutant of the table to a copy of the RTL and run its test."""
 
 import argparse
+import concurrent.futures
 import pathlib
 import shutil
 import subprocess
@@ -66,31 +67,42 @@ def main():
                         help="tests tried in order for rows that name none")
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
 
     units = {u for u in args.units.split(",") if u}
     rows = [r for r in read_table(args.table) if not units or r["unit"] in units]
     all_tests = [t.split()[0] for t in pathlib.Path(args.tests).read_text().splitlines()
                  if t.strip() and not t.startswith("#")]
-    killed = failed = 0
-    for row in rows:
+    def judge(row):
+        if row.get("waiver"):
+            return row, "waived", None, None
         work = make_copy(row, pathlib.Path(args.work) / row["id"])
         if work is None:
-            print(f"{row['id']} {row['unit']}: line gone, not run", flush=True)
-            failed += 1
-            continue
+            return row, "line gone", None, None
         tests = [row["test"]] if row.get("test") else all_tests
-        verdict, log = "survived", None
+        verdict, log, test = "survived", None, None
         for test in tests:
             verdict, log = run_test(args.run, work, test, args.timeout)
             if verdict != "survived":
                 break
-        if verdict == "killed":
-            killed += 1
-            print(f"{row['id']} {row['unit']}: killed by {test}", flush=True)
-        else:
-            failed += 1
-            print(f"{row['id']} {row['unit']}: {verdict} ({log})", flush=True)
+        return row, verdict, test, log
+
+    killed = failed = waived = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, verdict, test, log in pool.map(judge, rows):
+            if verdict == "waived":
+                waived += 1
+                print(f"{row['id']} {row['unit']}: waived: {row['waiver']}", flush=True)
+            elif verdict == "killed":
+                killed += 1
+                print(f"{row['id']} {row['unit']}: killed by {test}", flush=True)
+            else:
+                failed += 1
+                print(f"{row['id']} {row['unit']}: {verdict} ({log})", flush=True)
+    if waived > 2:
+        print(f"{waived} rows are waived, more than the two allowed")
+        failed += waived - 2
     print(f"{killed} passed, {failed} failed")
     return 1 if failed else 0
 
