@@ -16,6 +16,8 @@ module sph_issue_check
     // Dispatch
     input logic                                 alloc_valid_i,
     input ctx_t                                 alloc_ctx_i,
+    input logic                                 alloc_wait_lsq_i,
+    input logic                                 alloc_wait_lg_i,
     input ctx_t                                 uop_ctx_i,
     input uop_t                                 uop_i,
     input logic                                 uop_store_i,
@@ -148,6 +150,17 @@ module sph_issue_check
     else $error("descriptor sent outside an acceptance");
   end
 
+  // Commit waits for every unit that reports a dispatched micro-op
+  a_lsq_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (lsq_valid_i && (uop_i.op != sph_pkg::OpFence)) |-> alloc_valid_i && alloc_wait_lsq_i)
+  else $error("memory micro-op allocated without waiting for the load-store queue");
+
+  a_lg_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (rs_valid_i && (uop_i.op != sph_pkg::OpStore)) |-> alloc_valid_i && alloc_wait_lg_i)
+  else $error("lane-group micro-op allocated without waiting for the lane groups");
+
 endmodule
 
 bind sph_issue sph_issue_check u_issue_check (
@@ -160,6 +173,8 @@ bind sph_issue sph_issue_check u_issue_check (
     .desc_ready_i      (lsq_issue_desc_ready_i),
     .alloc_valid_i     (issue_ctu_alloc_o.valid),
     .alloc_ctx_i       (issue_ctu_alloc_o.ctx),
+    .alloc_wait_lsq_i  (issue_ctu_alloc_o.wait_lsq),
+    .alloc_wait_lg_i   (issue_ctu_alloc_o.wait_lg),
     .uop_ctx_i         (issue_all_uop_o.ctx),
     .uop_i             (issue_all_uop_o),
     .uop_store_i       (issue_all_uop_o.op == sph_pkg::OpStore),

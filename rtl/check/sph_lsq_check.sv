@@ -38,7 +38,11 @@ module sph_lsq_check
     input logic [NumPorts-1:0] open_ready,
     input ctx_t                open_ctx,
     input logic [NumPorts-1:0] line_valid,
-    input ctx_t                line_ctx
+    input ctx_t                line_ctx,
+
+    input logic [NumCtx-1:0] rpt_valid,
+    input logic [NumCtx-1:0] rpt_post,
+    input logic [NumCtx-1:0] rpt_done
 );
 
   // Track IDs in flight and the context of each staged write burst
@@ -179,6 +183,14 @@ module sph_lsq_check
         && (&posted_q[lsq_ctu_done_o.ctx][lsq_ctu_done_o.rob][RowsPerReg-2:0]));
   end
 
+  // A report of the order queue carries a post or a completion
+  for (genvar c = 0; c < NumCtx; c++) begin : gen_rpt
+    a_rpt_kind :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rpt_valid[c] |-> rpt_post[c] || rpt_done[c])
+    else $error("empty report from the memory-order queue");
+  end
+
 endmodule
 
 bind sph_lsq sph_lsq_check u_sph_lsq_check (
@@ -213,5 +225,8 @@ bind sph_lsq sph_lsq_check u_sph_lsq_check (
     .open_ready        (open_ready),
     .open_ctx          (open_burst.ctx),
     .line_valid        (line_valid),
-    .line_ctx          (u_drain.m_ctx_q)
+    .line_ctx          (u_drain.m_ctx_q),
+    .rpt_valid         (rpt_valid),
+    .rpt_post          (rpt_post),
+    .rpt_done          (rpt_done)
 );
