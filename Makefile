@@ -32,7 +32,7 @@ VERILATOR_TB := $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal \
 
 all: ci
 
-ci: lint test elab coverage formal
+ci: lint test elab coverage formal mutants
 
 # Lint both builds and check the formatting
 SV_FILES := $(wildcard rtl/*.sv rtl/check/*.sv rtl/models/*.sv dv/tb/*.sv dv/tests/*.sv dv/model/*.sv \
