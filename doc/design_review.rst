@@ -125,7 +125,8 @@ First review
        slow corner.
      - Moderate, timing
      - One layer per stage, ten stages plus the merge stages.
-     - Not covered yet (sorter timing run).
+     - Synthesis of the sorter alone (``make synth-units``) meets 400 MHz
+       at the slow corner with 15 ps of setup slack before layout.
 
 Second review
 -------------
@@ -150,8 +151,10 @@ Second review
        sorter. A group enters the sorter only when its buffer has room, and
        store drains pass blocked loads.
      - The Murphi pipeline model (``make model``) finds the deadlock when
-       the admission rule is removed and none with it. No simulation test
-       yet (indexed accesses are not built).
+       the admission rule is removed and none with it. Strided loads follow
+       the admission rule (``strided``, ``random_stream``). The gather and
+       scatter case has no simulation test yet (indexed accesses are not
+       built).
    * - 15
      - ``vredsum.vs v10, v8, v1`` at LMUL 4 reads v8 to v11, but micro-op 0
        renames v10 before micro-op 2 reads it. Masked compares and

@@ -159,6 +159,18 @@ Operand roles:
      - unused
      - unused
      - store data register
+   * - unary FP (``vfclass``, ``vfcvt``)
+     - unused
+     - source
+     - old vd, when ``old_valid``
+   * - moves (``vmv.v.*``, ``vfmv.v.f``)
+     - source register, else the scalar
+     - unused
+     - old vd, when ``old_valid``
+   * - ``vid.v``
+     - unused
+     - unused
+     - old vd, when ``old_valid``
    * - ``vmv.x.s``, ``vfmv.f.s``
      - unused
      - vs2
