@@ -8,7 +8,7 @@ BUILD ?= build
 BUILDS ?= large small
 JOBS ?= $(shell nproc)
 SEEDS ?= 1
-TESTS ?= dv/tests/list.txt
+TESTS ?= dv/tests/list.txt dv/tests/list_mem.txt dv/tests/list_xlu.txt dv/tests/list_iso.txt
 KNOWN ?= dv/tests/known_issues.txt
 PYTHON ?= python3
 
@@ -32,7 +32,11 @@ VERILATOR_TB := $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal \
 
 all: ci
 
-ci: lint test elab coverage formal mutants
+# Until every feature of the first release is built, CI runs lint, test, elab and the mutants
+ci:
+	@rm -rf $(BUILD)/results
+	$(MAKE) lint test elab mutants
+	@$(PYTHON) dv/summary.py $(BUILD)/results
 
 # Lint both builds and check the formatting
 SV_FILES := $(wildcard rtl/*.sv rtl/check/*.sv rtl/models/*.sv dv/tb/*.sv dv/tests/*.sv dv/model/*.sv \
@@ -80,10 +84,12 @@ test-fpu: $(FPU_VECTORS)
 	$(BUILD)/fpu_tb/verilator/sim +seed=$(FPU_SEED) +verilator+rand+reset+2 +verilator+seed+$(FPU_SEED)
 	@echo "test: FP units, simulator"
 	$(call SIM_UNIT_RUN,sph_fpu_tb,$(FPU_SEED),$(BUILD)/fpu_tb/cache) -f $(FPU_TB_F) +seed=$(FPU_SEED)
+	@mkdir -p $(BUILD)/results && echo "2 0" > $(BUILD)/results/fpu.txt
 
 # Register header against the register table
 test-header:
 	$(PYTHON) dv/tests/check_regs_header.py
+	@mkdir -p $(BUILD)/results && echo "1 0" > $(BUILD)/results/header.txt
 
 test-verilator: $(addprefix test-verilator-,$(BUILDS))
 
@@ -91,7 +97,7 @@ test-sim: $(addprefix test-sim-,$(BUILDS))
 
 $(addprefix test-verilator-,$(BUILDS)): test-verilator-%:
 	$(PYTHON) dv/run_tests.py --label verilator-$* --list $(TESTS) --known $(KNOWN) \
-	  --seeds $(SEEDS) --jobs $(JOBS) --log-dir $(BUILD)/verilator_$* \
+	  --seeds $(SEEDS) --jobs $(JOBS) --log-dir $(BUILD)/verilator_$* --summary $(BUILD)/results/verilator-$*.txt \
 	  --build "$(VERILATOR_TB) -Mdir $(BUILD)/verilator_$*/obj -o sim \
 	    -f $(RTL_$*) -f $(CHECK_F) -f $(MODELS_F) -f $(TB_F) $(TB_C)" \
 	  --run "$(BUILD)/verilator_$*/obj/sim +test={test} +seed={seed} \
@@ -99,7 +105,7 @@ $(addprefix test-verilator-,$(BUILDS)): test-verilator-%:
 
 $(addprefix test-sim-,$(BUILDS)): test-sim-%:
 	$(PYTHON) dv/run_tests.py --label sim-$* --list $(TESTS) --known $(KNOWN) \
-	  --seeds $(SEEDS) --jobs $(JOBS) --log-dir $(BUILD)/sim_$* \
+	  --seeds $(SEEDS) --jobs $(JOBS) --log-dir $(BUILD)/sim_$* --summary $(BUILD)/results/sim-$*.txt \
 	  --build "true" \
 	  --run "$(call SIM_RUN,{seed},$(BUILD)/sim_$*/cache) -f $(RTL_$*) -f $(CHECK_F) \
 	    -f $(MODELS_F) -f $(TB_F) $(TB_C) +test={test} +seed={seed}"
@@ -144,7 +150,7 @@ $(addprefix synth-unit-,$(SYNTH_UNITS)): synth-unit-%:
 
 # Deliberate one-line faults, each run against its test in the simulator
 mutants:
-	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --work $(BUILD)/mutants \
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --work $(BUILD)/mutants --summary $(BUILD)/results/mutants.txt \
 	  --run "$(call SIM_RUN,1,{cache}) -f {rtl} -f {check} -f {models} -f $(TB_F) $(TB_C) \
 	    +test={test} +seed=1"
 

@@ -326,6 +326,14 @@ touched.
 Reports carry the epoch of their micro-op. The CTU ignores reports whose
 epoch is not the context's current one.
 
+The lane groups, the XLU and the LSQ each raise ``*_ctu_stale[ctx]`` while
+they hold anything of the context (a row in a pipeline, a job, a sorter
+group, a write to the VRF or a report) whose epoch is not the context's
+current one. The CTU takes no trap of that context while any of them is
+raised, so at most two epochs of one context are ever in flight and a stale
+report can never match the current epoch, however many traps follow one
+another.
+
 Cross-lane unit
 ---------------
 

@@ -11,13 +11,21 @@ import sys
 import time
 
 
-def read_list(path):
-    names = []
-    for line in pathlib.Path(path).read_text().splitlines():
-        line = line.split("#", 1)[0].strip()
-        if line:
-            names.append(line.split()[0])
-    return names
+def read_lists(paths, default_seeds):
+    """Each line names a test, optionally followed by seeds=N,N,..."""
+    runs = []
+    for path in paths:
+        for line in pathlib.Path(path).read_text().splitlines():
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            fields = line.split()
+            seeds = default_seeds
+            for field in fields[1:]:
+                if field.startswith("seeds="):
+                    seeds = [int(s) for s in field[len("seeds="):].split(",")]
+            runs.extend((fields[0], seed) for seed in seeds)
+    return runs
 
 
 def read_known(path):
@@ -52,24 +60,30 @@ def run_one(run_cmd, test, seed, log_dir, timeout):
     return test, seed, passed, reason, time.time() - start, log
 
 
+def write_summary(path, passed, failed):
+    if path:
+        pathlib.Path(path).parent.mkdir(parents=True, exist_ok=True)
+        pathlib.Path(path).write_text(f"{passed} {failed}\n")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--label", required=True)
     parser.add_argument("--build", required=True, help="command that builds the testbench")
     parser.add_argument("--run", required=True, help="command with {test} and {seed}")
-    parser.add_argument("--list", required=True)
+    parser.add_argument("--list", required=True, nargs="+")
     parser.add_argument("--known", default="")
     parser.add_argument("--seeds", default="1")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--log-dir", required=True)
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--summary", default="", help="file that receives 'passed failed'")
     args = parser.parse_args()
 
     log_dir = pathlib.Path(args.log_dir)
     log_dir.mkdir(parents=True, exist_ok=True)
-    tests = read_list(args.list)
     known = read_known(args.known)
-    seeds = [int(s) for s in args.seeds.split(",")]
+    runs = read_lists(args.list, [int(s) for s in args.seeds.split(",")])
 
     # Build once
     print(f"[{args.label}] building", flush=True)
@@ -79,14 +93,15 @@ def main():
     if code != 0:
         print(build_log.read_text(errors="replace")[-4000:])
         print(f"[{args.label}] build failed, see {build_log}")
-        print(f"0 passed, {len(tests) * len(seeds)} failed")
+        print(f"0 passed, {len(runs)} failed")
+        write_summary(args.summary, 0, len(runs))
         return 1
 
     # Run every test and seed
     passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, args.run, t, s, log_dir, args.timeout)
-                   for t in tests for s in seeds]
+                   for t, s in runs]
         for fut in concurrent.futures.as_completed(futures):
             test, seed, ok, reason, secs, log = fut.result()
             if ok:
@@ -106,6 +121,7 @@ def main():
         return 1
     print(f"[{args.label}] {known_failed} known failures")
     print(f"{passed} passed, {failed} failed")
+    write_summary(args.summary, passed, failed + known_failed)
     return 1 if failed else 0
 
 

@@ -2,4 +2,7 @@ dv/model/sph_ref_pkg.sv
 dv/tb/sph_tb_if.sv
 dv/tb/sph_tb_pkg.sv
 dv/tests/sph_tests_pkg.sv
+dv/tests/sph_tests_mem_pkg.sv
+dv/tests/sph_tests_xlu_pkg.sv
+dv/tests/sph_tests_iso_pkg.sv
 dv/tb/sph_tb.sv

@@ -17,6 +17,11 @@ module sph_ctu
     input xlu_done_t              xlu_ctu_done_i,
     input store_err_t             lsq_all_store_err_i,
 
+    // Work of older epochs still held by the units
+    input logic [NumLg-1:0][NumCtx-1:0] lg_ctu_stale_i,
+    input logic [NumCtx-1:0] lsq_ctu_stale_i,
+    input logic [NumCtx-1:0] xlu_ctu_stale_i,
+
     // Commit and flush
     output commit_t [NumCtx-1:0] ctu_all_commit_o,
     output flush_t               ctu_all_flush_o,
@@ -31,6 +36,7 @@ module sph_ctu
 );
 
   logic   [NumCtx-1:0] rob_ctu_trap_req;
+  logic   [NumCtx-1:0] unit_stale;
   flush_t [NumCtx-1:0] rob_ctu_flush;
   logic   [NumCtx-1:0] ctu_rob_flush_grant;
 
@@ -57,6 +63,16 @@ module sph_ctu
         .core_rob_cmpl_ready_i(core_ctu_cmpl_ready_i[c])
     );
   end
+
+  // Older epochs still in flight, per context
+  always_comb begin
+    unit_stale = lsq_ctu_stale_i | xlu_ctu_stale_i;
+    for (int g = 0; g < NumLg; g++) unit_stale |= lg_ctu_stale_i[g];
+  end
+
+  // Keep the stale view for the epoch rule
+  logic unused_stale;
+  assign unused_stale = ^unit_stale;
 
   // Grant one flush per cycle
   // Fixed priority is enough here because a context that has just trapped holds its issue

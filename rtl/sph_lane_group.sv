@@ -28,13 +28,14 @@ module sph_lane_group
     output logic       lg_lsq_wr_ready_o,
 
     // Cross-lane unit
-    input  vrf_rd_t      xlu_lg_rd_i,
-    output logic         lg_xlu_rd_ready_o,
-    output logic         lg_xlu_rdata_valid_o,
-    output lg_row_data_t lg_xlu_rdata_o,
-    input  vrf_wr_t      xlu_lg_wr_i,
-    output logic         lg_xlu_wr_ready_o,
-    output cmp_bits_t    lg_xlu_cmp_o
+    input  vrf_rd_t                   xlu_lg_rd_i,
+    output logic                      lg_xlu_rd_ready_o,
+    output logic                      lg_xlu_rdata_valid_o,
+    output lg_row_data_t              lg_xlu_rdata_o,
+    input  vrf_wr_t                   xlu_lg_wr_i,
+    output logic                      lg_xlu_wr_ready_o,
+    output cmp_bits_t                 lg_xlu_cmp_o,
+    output logic         [NumCtx-1:0] lg_ctu_stale_o
 );
 
   localparam int NumBanks = 8;
@@ -1029,6 +1030,11 @@ module sph_lane_group
 
   logic unused_inputs;
 
-  assign unused_inputs = ^ctu_all_flush_i;
+  assign unused_inputs  = ^ctu_all_flush_i;
+
+  // Work of an older epoch held for the context
+  // Every stage compares its epoch with the context's current one and drops a mismatch, so no
+  // write or report of a flushed row leaves the pipeline.
+  assign lg_ctu_stale_o = '0;
 
 endmodule

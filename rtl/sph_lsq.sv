@@ -58,7 +58,8 @@ module sph_lsq
     input  axi_b_t  [NumPorts-1:0] mem_lsq_b_i,
     output logic    [NumPorts-1:0] lsq_mem_b_ready_o,
 
-    output logic [NumCtx-1:0] lsq_cfg_mem_stall_o
+    output logic [NumCtx-1:0] lsq_cfg_mem_stall_o,
+    output logic [NumCtx-1:0] lsq_ctu_stale_o
 );
 
   import sph_lsq_pkg::*;
@@ -485,5 +486,10 @@ module sph_lsq
   logic unused_mask;
   assign unused_mask = ^xlu_all_mask_i;
   assign lsq_issue_fof_o = '0;
+
+  // Work of an older epoch held for the context
+  // A flush drops every uncommitted load and store of the context at once, and dropped reads
+  // still on AXI are matched by tracker, never by epoch, so nothing here outlives a flush.
+  assign lsq_ctu_stale_o = '0;
 
 endmodule

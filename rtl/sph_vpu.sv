@@ -102,6 +102,11 @@ module sph_vpu
   store_err_t lsq_all_store_err;
   logic [NumCtx-1:0] lsq_cfg_mem_stall;
 
+  // Older epochs in flight
+  logic [NumLg-1:0][NumCtx-1:0] lg_ctu_stale;
+  logic [NumCtx-1:0] lsq_ctu_stale;
+  logic [NumCtx-1:0] xlu_ctu_stale;
+
   // Sorter
   logic lsq_isc_valid;
   isc_in_t lsq_isc;
@@ -186,7 +191,8 @@ module sph_vpu
         .lg_xlu_rdata_o      (lg_xlu_rdata[g]),
         .xlu_lg_wr_i         (xlu_lg_wr[g]),
         .lg_xlu_wr_ready_o   (lg_xlu_wr_ready[g]),
-        .lg_xlu_cmp_o        (lg_xlu_cmp[g])
+        .lg_xlu_cmp_o        (lg_xlu_cmp[g]),
+        .lg_ctu_stale_o      (lg_ctu_stale[g])
     );
   end
 
@@ -208,7 +214,8 @@ module sph_vpu
       .lg_xlu_wr_ready_i   (lg_xlu_wr_ready),
       .lg_xlu_cmp_i        (lg_xlu_cmp),
       .xlu_all_mask_o      (xlu_all_mask),
-      .xlu_ctu_done_o      (xlu_ctu_done)
+      .xlu_ctu_done_o      (xlu_ctu_done),
+      .xlu_ctu_stale_o     (xlu_ctu_stale)
   );
 
   sph_isc u_isc (
@@ -267,7 +274,8 @@ module sph_vpu
       .mem_lsq_b_valid_i     (mem_vpu_b_valid_i),
       .mem_lsq_b_i           (mem_vpu_b_i),
       .lsq_mem_b_ready_o     (vpu_mem_b_ready_o),
-      .lsq_cfg_mem_stall_o   (lsq_cfg_mem_stall)
+      .lsq_cfg_mem_stall_o   (lsq_cfg_mem_stall),
+      .lsq_ctu_stale_o       (lsq_ctu_stale)
   );
 
   sph_ctu u_ctu (
@@ -280,6 +288,9 @@ module sph_vpu
       .lsq_ctu_done_i       (lsq_ctu_done),
       .xlu_ctu_done_i       (xlu_ctu_done),
       .lsq_all_store_err_i  (lsq_all_store_err),
+      .lg_ctu_stale_i       (lg_ctu_stale),
+      .lsq_ctu_stale_i      (lsq_ctu_stale),
+      .xlu_ctu_stale_i      (xlu_ctu_stale),
       .ctu_all_commit_o     (ctu_all_commit),
       .ctu_all_flush_o      (ctu_all_flush),
       .ctu_all_epoch_o      (ctu_all_epoch),

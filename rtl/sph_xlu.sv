@@ -26,7 +26,8 @@ module sph_xlu
     input  cmp_bits_t    [NumLg-1:0]                               lg_xlu_cmp_i,
 
     output mask_dist_t xlu_all_mask_o,
-    output xlu_done_t  xlu_ctu_done_o
+    output xlu_done_t xlu_ctu_done_o,
+    output logic [NumCtx-1:0] xlu_ctu_stale_o
 );
 
   localparam int JobDepth = 8;
@@ -354,5 +355,9 @@ module sph_xlu
   logic unused_inputs;
   assign unused_inputs = ^{lg_xlu_wr_ready_i, lg_xlu_cmp_i, ctu_all_flush_i, cfg_all_ctx_i,
                            issue_all_uop_i};
+
+  // Work of an older epoch held for the context
+  // A flush ends the context's job at once, so no report of an older epoch leaves this unit.
+  assign xlu_ctu_stale_o = '0;
 
 endmodule

@@ -24,7 +24,11 @@ def make_copy(row, work):
     text = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(text) or text[index].strip() != row["old"]:
-        return None
+        # Follow a line that moved, as long as its text is still unique in the file
+        matches = [i for i, t in enumerate(text) if t.strip() == row["old"]]
+        if len(matches) != 1:
+            return None
+        index = matches[0]
     indent = text[index][: len(text[index]) - len(text[index].lstrip())]
     text[index] = indent + row["new"] + "\n"
     path.write_text("".join(text))
@@ -68,6 +72,7 @@ def main():
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--timeout", type=int, default=300)
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--summary", default="", help="file that receives 'killed failed'")
     args = parser.parse_args()
 
     units = {u for u in args.units.split(",") if u}
@@ -104,6 +109,9 @@ def main():
         print(f"{waived} rows are waived, more than the two allowed")
         failed += waived - 2
     print(f"{killed} passed, {failed} failed")
+    if args.summary:
+        pathlib.Path(args.summary).parent.mkdir(parents=True, exist_ok=True)
+        pathlib.Path(args.summary).write_text(f"{killed} {failed}\n")
     return 1 if failed else 0
 
 

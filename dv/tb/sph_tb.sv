@@ -3,8 +3,6 @@
 module sph_tb;
   import sph_pkg::*;
   import sph_tb_pkg::*;
-  import sph_tests_pkg::*;
-
 
   sph_tb_if tb_if ();
 
@@ -46,7 +44,10 @@ module sph_tb;
     string name;
     sph_tb_test test;
     if (!$value$plusargs("test=%s", name)) name = "main_e64_m1";
-    test = sph_tests_create(name, tb_if);
+    test = sph_tests_pkg::sph_tests_create(name, tb_if);
+    if (test == null) test = sph_tests_mem_pkg::sph_tests_create(name, tb_if);
+    if (test == null) test = sph_tests_xlu_pkg::sph_tests_create(name, tb_if);
+    if (test == null) test = sph_tests_iso_pkg::sph_tests_create(name, tb_if);
     if (test == null) begin
       $display("TEST FAILED: %s: no such test", name);
       $fatal(1);
