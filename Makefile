@@ -8,7 +8,7 @@ BUILD ?= build
 BUILDS ?= large small
 JOBS ?= $(shell nproc)
 SEEDS ?= 1
-TESTS ?= dv/tests/list.txt dv/tests/list_mem.txt dv/tests/list_xlu.txt dv/tests/list_iso.txt
+TESTS ?= $(wildcard dv/tests/list*.txt)
 KNOWN ?= dv/tests/known_issues.txt
 PYTHON ?= python3
 

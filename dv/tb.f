@@ -5,4 +5,8 @@ dv/tests/sph_tests_pkg.sv
 dv/tests/sph_tests_mem_pkg.sv
 dv/tests/sph_tests_xlu_pkg.sv
 dv/tests/sph_tests_iso_pkg.sv
+dv/tests/sph_tests_gather_pkg.sv
+dv/tests/sph_tests_scatter_pkg.sv
+dv/tests/sph_tests_lanes_pkg.sv
+dv/tests/sph_tests_dispatch_pkg.sv
 dv/tb/sph_tb.sv

@@ -48,6 +48,10 @@ module sph_tb;
     if (test == null) test = sph_tests_mem_pkg::sph_tests_create(name, tb_if);
     if (test == null) test = sph_tests_xlu_pkg::sph_tests_create(name, tb_if);
     if (test == null) test = sph_tests_iso_pkg::sph_tests_create(name, tb_if);
+    if (test == null) test = sph_tests_gather_pkg::sph_tests_create(name, tb_if);
+    if (test == null) test = sph_tests_scatter_pkg::sph_tests_create(name, tb_if);
+    if (test == null) test = sph_tests_lanes_pkg::sph_tests_create(name, tb_if);
+    if (test == null) test = sph_tests_dispatch_pkg::sph_tests_create(name, tb_if);
     if (test == null) begin
       $display("TEST FAILED: %s: no such test", name);
       $fatal(1);

@@ -1,0 +1,15 @@
+// Gather and load-path tests
+
+package sph_tests_gather_pkg;
+  import sph_pkg::*;
+  import sph_ref_pkg::*;
+  import sph_tb_pkg::*;
+
+  // Test names
+  function automatic sph_tb_test sph_tests_create(string name, virtual sph_tb_if vif);
+    case (name)
+      default: return null;
+    endcase
+  endfunction
+
+endpackage
