@@ -130,7 +130,7 @@ clean:
 # Synthesize and time the large build as a whole, outside CI
 SYNTH_UNITS ?= sph_issue sph_rs_bank sph_lane_group sph_xlu sph_isc sph_lsq sph_ctu sph_cfg
 
-.PHONY: synth synth-units model formal mutants
+.PHONY: synth synth-units model formal mutants programs
 
 synth:
 	@echo "synth: sph_vpu, large build"
@@ -157,6 +157,10 @@ mutants:
 # Formal proofs at small sizes
 formal:
 	formal/run.sh
+
+# Build the RVV programs and trace them through Spike, outside CI
+programs:
+	$(PYTHON) dv/programs/make_traces.py
 
 # Model-check the memory ordering rules, outside CI
 model:

@@ -9,4 +9,5 @@ dv/tests/sph_tests_gather_pkg.sv
 dv/tests/sph_tests_scatter_pkg.sv
 dv/tests/sph_tests_lanes_pkg.sv
 dv/tests/sph_tests_dispatch_pkg.sv
+dv/tests/sph_tests_prog_pkg.sv
 dv/tb/sph_tb.sv

@@ -52,6 +52,7 @@ module sph_tb;
     if (test == null) test = sph_tests_scatter_pkg::sph_tests_create(name, tb_if);
     if (test == null) test = sph_tests_lanes_pkg::sph_tests_create(name, tb_if);
     if (test == null) test = sph_tests_dispatch_pkg::sph_tests_create(name, tb_if);
+    if (test == null) test = sph_tests_prog_pkg::sph_tests_create(name, tb_if);
     if (test == null) begin
       $display("TEST FAILED: %s: no such test", name);
       $fatal(1);
