@@ -132,6 +132,60 @@ package sph_ref_pkg;
   localparam bit [4:0] UnaryCvtRtzXuF = 5'b00110;
   localparam bit [4:0] UnaryCvtRtzXF = 5'b00111;
 
+  // Cross-lane and mask funct6, OPIVV, OPIVX and OPIVI
+  localparam bit [5:0] F6Rgather = 6'b001100;
+  localparam bit [5:0] F6Mseq = 6'b011000;
+  localparam bit [5:0] F6Msne = 6'b011001;
+  localparam bit [5:0] F6Msltu = 6'b011010;
+  localparam bit [5:0] F6Mslt = 6'b011011;
+  localparam bit [5:0] F6Msleu = 6'b011100;
+  localparam bit [5:0] F6Msle = 6'b011101;
+  localparam bit [5:0] F6Msgtu = 6'b011110;
+  localparam bit [5:0] F6Msgt = 6'b011111;
+  localparam bit [5:0] F6Mvnr = 6'b100111;
+
+  // Cross-lane and mask funct6, OPMVV and OPMVX
+  localparam bit [5:0] F6Redsum = 6'b000000;
+  localparam bit [5:0] F6Redand = 6'b000001;
+  localparam bit [5:0] F6Redor = 6'b000010;
+  localparam bit [5:0] F6Redxor = 6'b000011;
+  localparam bit [5:0] F6Redminu = 6'b000100;
+  localparam bit [5:0] F6Redmin = 6'b000101;
+  localparam bit [5:0] F6Redmaxu = 6'b000110;
+  localparam bit [5:0] F6Redmax = 6'b000111;
+  localparam bit [5:0] F6Compress = 6'b010111;
+  localparam bit [5:0] F6Mandn = 6'b011000;
+  localparam bit [5:0] F6Mand = 6'b011001;
+  localparam bit [5:0] F6Mor = 6'b011010;
+  localparam bit [5:0] F6Mxor = 6'b011011;
+  localparam bit [5:0] F6Morn = 6'b011100;
+  localparam bit [5:0] F6Mnand = 6'b011101;
+  localparam bit [5:0] F6Mnor = 6'b011110;
+  localparam bit [5:0] F6Mxnor = 6'b011111;
+  localparam bit [5:0] F6Vdivu = 6'b100000;
+  localparam bit [5:0] F6Vdiv = 6'b100001;
+  localparam bit [5:0] F6Vwmul = 6'b111011;
+  localparam bit [5:0] F6Nsrl = 6'b101100;
+
+  // Cross-lane and mask funct6, OPFVV and OPFVF
+  localparam bit [5:0] F6Fredusum = 6'b000001;
+  localparam bit [5:0] F6Fredosum = 6'b000011;
+  localparam bit [5:0] F6Fredmin = 6'b000101;
+  localparam bit [5:0] F6Fredmax = 6'b000111;
+  localparam bit [5:0] F6Mfeq = 6'b011000;
+  localparam bit [5:0] F6Mfle = 6'b011001;
+  localparam bit [5:0] F6Mflt = 6'b011011;
+  localparam bit [5:0] F6Mfne = 6'b011100;
+  localparam bit [5:0] F6Mfgt = 6'b011101;
+  localparam bit [5:0] F6Mfge = 6'b011111;
+  localparam bit [5:0] F6Fdiv = 6'b100000;
+  localparam bit [5:0] F6Fwadd = 6'b110000;
+
+  // vs1 field of VWXUNARY0 and VFUNARY1
+  localparam bit [4:0] UnaryCpop = 5'b10000;
+  localparam bit [4:0] UnaryFirst = 5'b10001;
+  localparam bit [4:0] UnaryFsqrt = 5'b00000;
+
   // Vector CSR addresses
   localparam bit [11:0] CsrVstart = 12'h008;
   localparam bit [11:0] CsrVxsat = 12'h009;
@@ -218,6 +272,11 @@ package sph_ref_pkg;
     // not run them yet.
     bit arith_extended_legal;
 
+    // Compares, merges, mask logic, scalar and whole-register moves,
+    // reductions, vrgather, vcompress, vcpop and vfirst decode as illegal
+    // while this bit is clear, because the design does not run them yet.
+    bit xlu_extended_legal;
+
     int num_ctx;
 
     protected bit ctx_vill[];
@@ -240,6 +299,7 @@ package sph_ref_pkg;
       num_ctx = NumCtx;
       mem_extended_legal = 1'b0;
       arith_extended_legal = 1'b0;
+      xlu_extended_legal = 1'b0;
       ctx_vill = new[num_ctx];
       ctx_vtype = new[num_ctx];
       ctx_vl = new[num_ctx];
@@ -564,6 +624,9 @@ package sph_ref_pkg;
         if (ctx_vill[ctx]) return result_illegal();
         return execute_mv_x_s(ctx, vs2);
       end
+
+      // Cross-lane work, compares, merges and mask logic
+      if (xlu_extended_legal && xlu_class(insn)) return execute_xlu(ctx, req);
 
       // Decode the operation
       case (funct3)
@@ -918,6 +981,537 @@ package sph_ref_pkg;
       if (size == 4) value = longint'(signed'(value[31:0]));
       result.scalar = value;
       result.scalar_known = known;
+      ctx_vstart[ctx] = 0;
+      return result;
+    endfunction
+
+    // Compares, merges, mask logic, scalar and whole-register moves,
+    // reductions, gathers and compress
+    protected function bit xlu_class(bit [31:0] insn);
+      bit [5:0] funct6 = insn[31:26];
+      bit vm = insn[25];
+      bit [4:0] vs1 = insn[19:15];
+      case (insn[14:12])
+        Opivv, Opivx, Opivi:
+        return funct6 == F6Rgather || funct6 inside {[F6Mseq : F6Msgt]} ||
+            (funct6 == F6Mv && !vm) || (insn[14:12] == Opivi && funct6 == F6Mvnr);
+        Opmvv:
+        return funct6 inside {[F6Redsum : F6Redmax], F6Compress, [F6Mandn : F6Mxnor]} ||
+            (funct6 == F6Wxunary0 && vs1 inside {UnaryCpop, UnaryFirst});
+        Opmvx: return funct6 == F6Wxunary0;
+        Opfvv:
+        return funct6 inside {F6Fredusum, F6Fredosum, F6Fredmin, F6Fredmax, F6Wxunary0, F6Mfeq,
+                              F6Mfle, F6Mflt, F6Mfne};
+        Opfvf:
+        return funct6 inside {F6Wxunary0, F6Mfeq, F6Mfle, F6Mflt, F6Mfne, F6Mfgt, F6Mfge} ||
+            (funct6 == F6Mv && !vm);
+        default: return 1'b0;
+      endcase
+    endfunction
+
+    protected function sph_ref_result_t execute_xlu(int ctx, core_issue_t req);
+      bit [31:0] insn = req.insn;
+      bit [5:0] funct6 = insn[31:26];
+      bit [2:0] funct3 = insn[14:12];
+      int sew;
+      longint unsigned mask_sew;
+      longint unsigned scalar;
+
+      if (ctx_vill[ctx]) return result_illegal();
+      if (funct3 inside {Opfvv, Opfvf} && req.frm > 3'd4) return result_illegal();
+
+      // Form the scalar operand
+      sew = get_sew(ctx);
+      mask_sew = (sew == 64) ? '1 : 64'hFFFF_FFFF;
+      case (funct3)
+        Opivi: scalar = longint'(signed'(insn[19:15])) & mask_sew;
+        Opivx, Opmvx: scalar = req.rs1 & mask_sew;
+        Opfvf: begin
+          if (sew == 32 && req.fscalar[63:32] != 32'hFFFF_FFFF) scalar = 64'h7FC0_0000;
+          else scalar = req.fscalar & mask_sew;
+        end
+        default: scalar = 0;
+      endcase
+
+      case (funct3)
+        Opivv, Opivx, Opivi: begin
+          if (funct6 == F6Rgather) return execute_gather(ctx, req);
+          if (funct6 == F6Mv) return execute_merge(ctx, req, scalar);
+          if (funct6 == F6Mvnr) return execute_move_whole(ctx, req);
+          return execute_compare(ctx, req, scalar);
+        end
+        Opmvv: begin
+          if (funct6 inside {[F6Redsum : F6Redmax]}) return execute_reduce(ctx, req);
+          if (funct6 == F6Compress) return execute_compress(ctx, req);
+          if (funct6 == F6Wxunary0) return execute_mask_scalar(ctx, req);
+          return execute_mask_logic(ctx, req);
+        end
+        Opmvx: return execute_move_scalar(ctx, req, scalar);
+        Opfvv: begin
+          if (funct6 == F6Wxunary0) return execute_fmv_f_s(ctx, req);
+          if (funct6 inside {F6Fredusum, F6Fredosum, F6Fredmin, F6Fredmax})
+            return execute_reduce(ctx, req);
+          return execute_compare(ctx, req, scalar);
+        end
+        default: begin
+          if (funct6 == F6Wxunary0) return execute_move_scalar(ctx, req, scalar);
+          if (funct6 == F6Mv) return execute_merge(ctx, req, scalar);
+          return execute_compare(ctx, req, scalar);
+        end
+      endcase
+    endfunction
+
+    // Whole mask registers, one bit per element
+    protected function bit [Vlen-1:0] mask_reg_value(int ctx, int vreg);
+      bit [Vlen-1:0] value;
+      for (int b = 0; b < VlenBytes; b++) value[8*b+:8] = vrf_data[vrf_index(ctx, vreg, b)];
+      return value;
+    endfunction
+
+    protected function bit [Vlen-1:0] mask_reg_known(int ctx, int vreg);
+      bit [Vlen-1:0] known;
+      for (int b = 0; b < VlenBytes; b++) known[8*b+:8] = {8{vrf_known[vrf_index(ctx, vreg, b)]}};
+      return known;
+    endfunction
+
+    protected function void mask_reg_write(int ctx, int vreg, bit [Vlen-1:0] value,
+                                           bit [Vlen-1:0] known);
+      for (int b = 0; b < VlenBytes; b++) begin
+        vrf_data[vrf_index(ctx, vreg, b)]  = value[8*b+:8];
+        vrf_known[vrf_index(ctx, vreg, b)] = &known[8*b+:8];
+      end
+    endfunction
+
+    protected static function bit int_compare(bit [5:0] funct6, longint unsigned a,
+                                              longint unsigned b, int sew);
+      longint signed a_signed = to_signed(a, sew);
+      longint signed b_signed = to_signed(b, sew);
+      case (funct6)
+        F6Mseq:  return a == b;
+        F6Msne:  return a != b;
+        F6Msltu: return a < b;
+        F6Mslt:  return a_signed < b_signed;
+        F6Msleu: return a <= b;
+        F6Msle:  return a_signed <= b_signed;
+        F6Msgtu: return a > b;
+        default: return a_signed > b_signed;
+      endcase
+    endfunction
+
+    // Equality is quiet and the orderings signal on any NaN
+    protected static function bit fp_compare(bit [5:0] funct6, longint unsigned a,
+                                             longint unsigned b, int sew, output int flags);
+      bit any_nan = fp_is_nan(a, sew) || fp_is_nan(b, sew);
+      bit any_snan = fp_is_snan(a, sew) || fp_is_snan(b, sew);
+      bit quiet = funct6 inside {F6Mfeq, F6Mfne};
+      longint unsigned magnitude = (sew == 64) ? 64'h7FFF_FFFF_FFFF_FFFF : 64'h7FFF_FFFF;
+      bit equal;
+      bit less;
+
+      flags = (quiet ? any_snan : any_nan) ? 'h10 : 0;
+      if (any_nan) return funct6 == F6Mfne;
+      equal = a == b || ((a & magnitude) == 0 && (b & magnitude) == 0);
+      less  = !equal && fp_order_key(a, sew) < fp_order_key(b, sew);
+      case (funct6)
+        F6Mfeq:  return equal;
+        F6Mfne:  return !equal;
+        F6Mflt:  return less;
+        F6Mfle:  return less || equal;
+        F6Mfgt:  return !less && !equal;
+        default: return !less;
+      endcase
+    endfunction
+
+    // Integer and FP compares into a mask register
+    protected function sph_ref_result_t execute_compare(int ctx, core_issue_t req,
+                                                        longint unsigned scalar);
+      sph_ref_result_t result = result_none();
+      bit [31:0] insn = req.insn;
+      bit [5:0] funct6 = insn[31:26];
+      bit vm = insn[25];
+      int vs2 = int'(insn[24:20]);
+      int vs1 = int'(insn[19:15]);
+      bit [2:0] funct3 = insn[14:12];
+      int vd = int'(insn[11:7]);
+      bit is_fp = funct3 inside {Opfvv, Opfvf};
+      bit vector_source = funct3 inside {Opivv, Opfvv};
+      int sew = get_sew(ctx);
+      int size = sew / 8;
+      int lmul = get_lmul(ctx);
+      bit [Vlen-1:0] value;
+      bit [Vlen-1:0] known;
+
+      // Refuse the forms RVV leaves out
+      if (funct3 == Opivv && funct6 inside {F6Msgtu, F6Msgt}) return result_illegal();
+      if (funct3 == Opivi && funct6 inside {F6Msltu, F6Mslt}) return result_illegal();
+      if (vs2 % lmul != 0) return result_illegal();
+      if (vector_source && vs1 % lmul != 0) return result_illegal();
+
+      // Read every source before the destination changes
+      value = mask_reg_value(ctx, vd);
+      known = mask_reg_known(ctx, vd);
+      for (longint unsigned i = ctx_vstart[ctx]; i < ctx_vl[ctx]; i++) begin
+        bit active = 1'b1;
+        bit active_known = 1'b1;
+        bit a_known;
+        bit b_known = 1'b1;
+        longint unsigned a;
+        longint unsigned b = scalar;
+        int flags = 0;
+
+        if (!vm) active = mask_bit(ctx, i, active_known);
+        if (!active && active_known) continue;
+        a = elem_read(ctx, vs2, i, size, a_known);
+        if (vector_source) b = elem_read(ctx, vs1, i, size, b_known);
+        if (is_fp) value[i] = fp_compare(funct6, a, b, sew, flags);
+        else value[i] = int_compare(funct6, a, b, sew);
+        known[i] = a_known && b_known && active_known;
+        if (known[i]) result.fflags |= flags[4:0];
+        else result.fflags_known = 1'b0;
+      end
+      mask_reg_write(ctx, vd, value, known);
+      ctx_vstart[ctx] = 0;
+      return result;
+    endfunction
+
+    // vmerge and vfmerge take every body element from one of two sources
+    protected function sph_ref_result_t execute_merge(int ctx, core_issue_t req,
+                                                      longint unsigned scalar);
+      sph_ref_result_t result = result_none();
+      bit [31:0] insn = req.insn;
+      int vs2 = int'(insn[24:20]);
+      int vs1 = int'(insn[19:15]);
+      bit vector_source = insn[14:12] == Opivv;
+      int vd = int'(insn[11:7]);
+      int size = get_sew(ctx) / 8;
+      int lmul = get_lmul(ctx);
+
+      if (vd == 0) return result_illegal();
+      if (vd % lmul != 0 || vs2 % lmul != 0) return result_illegal();
+      if (vector_source && vs1 % lmul != 0) return result_illegal();
+
+      for (longint unsigned i = ctx_vstart[ctx]; i < ctx_vl[ctx]; i++) begin
+        bit select_known;
+        bit select = mask_bit(ctx, i, select_known);
+        bit a_known;
+        bit b_known = 1'b1;
+        longint unsigned a = elem_read(ctx, vs2, i, size, a_known);
+        longint unsigned b = scalar;
+        if (vector_source) b = elem_read(ctx, vs1, i, size, b_known);
+        elem_write(ctx, vd, i, size, select ? b : a, select_known && (select ? b_known : a_known));
+      end
+      ctx_vstart[ctx] = 0;
+      return result;
+    endfunction
+
+    // vmv<n>r.v copies n registers whatever vl is
+    protected function sph_ref_result_t execute_move_whole(int ctx, core_issue_t req);
+      sph_ref_result_t result = result_none();
+      bit [31:0] insn = req.insn;
+      bit vm = insn[25];
+      int vs2 = int'(insn[24:20]);
+      int count = int'(insn[19:15]) + 1;
+      int vd = int'(insn[11:7]);
+      int size = get_sew(ctx) / 8;
+      longint unsigned evl = longint'(count * Vlen / get_sew(ctx));
+
+      if (!vm || !(count inside {1, 2, 4, 8})) return result_illegal();
+      if (vd % count != 0 || vs2 % count != 0) return result_illegal();
+      for (longint unsigned i = ctx_vstart[ctx]; i < evl; i++) begin
+        bit known;
+        longint unsigned value = elem_read(ctx, vs2, i, size, known);
+        elem_write(ctx, vd, i, size, value, known);
+      end
+      ctx_vstart[ctx] = 0;
+      return result;
+    endfunction
+
+    // vmv.s.x and vfmv.s.f write element 0 unless it is prestart or tail
+    protected function sph_ref_result_t execute_move_scalar(int ctx, core_issue_t req,
+                                                            longint unsigned scalar);
+      sph_ref_result_t result = result_none();
+      bit [31:0] insn = req.insn;
+      int vd = int'(insn[11:7]);
+
+      if (!insn[25] || insn[24:20] != 0) return result_illegal();
+      if (ctx_vstart[ctx] == 0 && ctx_vl[ctx] > 0)
+        elem_write(ctx, vd, 0, get_sew(ctx) / 8, scalar, 1'b1);
+      ctx_vstart[ctx] = 0;
+      return result;
+    endfunction
+
+    // vfmv.f.s ignores vl and vstart and NaN-boxes an FP32 element
+    protected function sph_ref_result_t execute_fmv_f_s(int ctx, core_issue_t req);
+      sph_ref_result_t result = result_none();
+      bit [31:0] insn = req.insn;
+      int size = get_sew(ctx) / 8;
+      bit known;
+      longint unsigned value;
+
+      if (!insn[25] || insn[19:15] != 0) return result_illegal();
+      value = elem_read(ctx, int'(insn[24:20]), 0, size, known);
+      if (size == 4) value = {32'hFFFF_FFFF, value[31:0]};
+      result.scalar = value;
+      result.scalar_known = known;
+      ctx_vstart[ctx] = 0;
+      return result;
+    endfunction
+
+    // vcpop.m and vfirst.m over the body of a mask register
+    protected function sph_ref_result_t execute_mask_scalar(int ctx, core_issue_t req);
+      sph_ref_result_t result = result_none();
+      bit [31:0] insn = req.insn;
+      bit vm = insn[25];
+      bit first = insn[19:15] == UnaryFirst;
+      bit [Vlen-1:0] value;
+      bit [Vlen-1:0] known;
+      longint unsigned count = 0;
+      longint signed found = -1;
+
+      // RVV reserves a nonzero vstart here
+      if (ctx_vstart[ctx] != 0) return result_illegal();
+      value = mask_reg_value(ctx, int'(insn[24:20]));
+      known = mask_reg_known(ctx, int'(insn[24:20]));
+      for (longint unsigned i = 0; i < ctx_vl[ctx]; i++) begin
+        bit active = 1'b1;
+        bit active_known = 1'b1;
+        if (first && found >= 0) break;
+        if (!vm) active = mask_bit(ctx, i, active_known);
+        if (!known[i] || !active_known) begin
+          result.scalar_known = 1'b0;
+          if (first) break;
+        end
+        if (active && value[i]) begin
+          count++;
+          if (found < 0) found = longint'(i);
+        end
+      end
+      result.scalar = first ? longint'(found) : count;
+      return result;
+    endfunction
+
+    // Mask-register logic, bit-wise over the body
+    protected function sph_ref_result_t execute_mask_logic(int ctx, core_issue_t req);
+      sph_ref_result_t result = result_none();
+      bit [31:0] insn = req.insn;
+      bit [5:0] funct6 = insn[31:26];
+      int vs2 = int'(insn[24:20]);
+      int vs1 = int'(insn[19:15]);
+      int vd = int'(insn[11:7]);
+      bit [Vlen-1:0] a = mask_reg_value(ctx, vs2);
+      bit [Vlen-1:0] a_known = mask_reg_known(ctx, vs2);
+      bit [Vlen-1:0] b = mask_reg_value(ctx, vs1);
+      bit [Vlen-1:0] b_known = mask_reg_known(ctx, vs1);
+      bit [Vlen-1:0] value = mask_reg_value(ctx, vd);
+      bit [Vlen-1:0] known = mask_reg_known(ctx, vd);
+
+      if (!insn[25]) return result_illegal();
+      for (longint unsigned i = ctx_vstart[ctx]; i < ctx_vl[ctx]; i++) begin
+        case (funct6)
+          F6Mandn: value[i] = a[i] & ~b[i];
+          F6Mand:  value[i] = a[i] & b[i];
+          F6Mor:   value[i] = a[i] | b[i];
+          F6Mxor:  value[i] = a[i] ^ b[i];
+          F6Morn:  value[i] = a[i] | ~b[i];
+          F6Mnand: value[i] = ~(a[i] & b[i]);
+          F6Mnor:  value[i] = ~(a[i] | b[i]);
+          default: value[i] = ~(a[i] ^ b[i]);
+        endcase
+        known[i] = a_known[i] && b_known[i];
+      end
+      mask_reg_write(ctx, vd, value, known);
+      ctx_vstart[ctx] = 0;
+      return result;
+    endfunction
+
+    // True when every order of adding the values gives the same exact sum:
+    // all are finite and fit one fixed-point grid of the format's precision.
+    protected static function bit fp_sum_exact(longint unsigned values[$], int sew);
+      int precision = (sew == 64) ? 53 : 24;
+      int bias = (sew == 64) ? 1023 : 127;
+      int exp_max = (sew == 64) ? 2047 : 255;
+      longint unsigned mantissas[$];
+      int lsbs[$];
+      int lowest = 0;
+      bit [127:0] total = 0;
+
+      foreach (values[k]) begin
+        int exponent = (sew == 64) ? int'(values[k][62:52]) : int'(values[k][30:23]);
+        longint unsigned mantissa = (sew == 64) ? values[k][51:0] : values[k][22:0];
+        int lsb;
+        if (exponent == exp_max) return 1'b0;
+        if (exponent != 0) mantissa |= 64'd1 << (precision - 1);
+        if (mantissa == 0) continue;
+        lsb = (exponent == 0 ? 1 : exponent) - bias - (precision - 1);
+        while (!mantissa[0]) begin
+          mantissa >>= 1;
+          lsb++;
+        end
+        if (lsbs.size() == 0 || lsb < lowest) lowest = lsb;
+        mantissas.push_back(mantissa);
+        lsbs.push_back(lsb);
+      end
+      foreach (lsbs[k]) begin
+        if (lsbs[k] - lowest >= precision) return 1'b0;
+        total += 128'(mantissas[k]) << (lsbs[k] - lowest);
+      end
+      return total < (128'd1 << precision);
+    endfunction
+
+    // Integer and FP reductions into element 0 of vd
+    protected function sph_ref_result_t execute_reduce(int ctx, core_issue_t req);
+      sph_ref_result_t result = result_none();
+      bit [31:0] insn = req.insn;
+      bit [5:0] funct6 = insn[31:26];
+      bit vm = insn[25];
+      int vs2 = int'(insn[24:20]);
+      int vs1 = int'(insn[19:15]);
+      bit is_fp = insn[14:12] == Opfvv;
+      int vd = int'(insn[11:7]);
+      int sew = get_sew(ctx);
+      int size = sew / 8;
+      longint unsigned mask_sew = (sew == 64) ? '1 : 64'hFFFF_FFFF;
+      longint unsigned operands[$];
+      longint unsigned acc;
+      bit known;
+
+      // RVV reserves a nonzero vstart for reductions
+      if (ctx_vstart[ctx] != 0) return result_illegal();
+      if (vs2 % get_lmul(ctx) != 0) return result_illegal();
+      if (ctx_vl[ctx] == 0) return result;
+
+      // Gather the scalar and the active elements in element order
+      acc = elem_read(ctx, vs1, 0, size, known);
+      operands.push_back(acc);
+      for (longint unsigned i = 0; i < ctx_vl[ctx]; i++) begin
+        bit active = 1'b1;
+        bit active_known = 1'b1;
+        bit element_known;
+        if (!vm) active = mask_bit(ctx, i, active_known);
+        known &= active_known;
+        if (!active) continue;
+        operands.push_back(elem_read(ctx, vs2, i, size, element_known));
+        known &= element_known;
+      end
+
+      // Fold them, rounding every FP step
+      for (int k = 1; k < operands.size(); k++) begin
+        longint unsigned x = operands[k];
+        int flags = 0;
+        if (is_fp) begin
+          case (funct6)
+            F6Fredmin: acc = fp_min_max(acc, x, sew, 1'b0, flags);
+            F6Fredmax: acc = fp_min_max(acc, x, sew, 1'b1, flags);
+            default:   acc = sph_ref_fp_addsub(acc, x, 0, sew == 64, int'(req.frm), flags);
+          endcase
+          result.fflags |= flags[4:0];
+        end else begin
+          case (funct6)
+            F6Redsum:  acc = acc + x;
+            F6Redand:  acc = acc & x;
+            F6Redor:   acc = acc | x;
+            F6Redxor:  acc = acc ^ x;
+            F6Redminu: acc = x < acc ? x : acc;
+            F6Redmin:  acc = to_signed(x, sew) < to_signed(acc, sew) ? x : acc;
+            F6Redmaxu: acc = x > acc ? x : acc;
+            default:   acc = to_signed(x, sew) > to_signed(acc, sew) ? x : acc;
+          endcase
+        end
+        acc &= mask_sew;
+      end
+
+      // An unordered sum is known only where its order cannot matter, and
+      // a lone NaN scalar may or may not be made canonical.
+      if (is_fp && funct6 == F6Fredusum && !fp_sum_exact(operands, sew)) known = 1'b0;
+      if (is_fp && operands.size() == 1 && fp_is_nan(acc, sew)) known = 1'b0;
+      result.fflags_known = known;
+      elem_write(ctx, vd, 0, size, acc, known);
+      ctx_vstart[ctx] = 0;
+      return result;
+    endfunction
+
+    // vrgather: indices at or past VLMAX give 0
+    protected function sph_ref_result_t execute_gather(int ctx, core_issue_t req);
+      sph_ref_result_t result = result_none();
+      bit [31:0] insn = req.insn;
+      bit vm = insn[25];
+      int vs2 = int'(insn[24:20]);
+      int vs1 = int'(insn[19:15]);
+      bit [2:0] funct3 = insn[14:12];
+      int vd = int'(insn[11:7]);
+      int size = get_sew(ctx) / 8;
+      int lmul = get_lmul(ctx);
+      longint unsigned vlmax = get_vlmax(ctx);
+      longint unsigned values[$];
+      bit values_known[$];
+
+      if (!vm && vd == 0) return result_illegal();
+      if (vd % lmul != 0 || vs2 % lmul != 0) return result_illegal();
+      if (funct3 == Opivv && vs1 % lmul != 0) return result_illegal();
+
+      // Read every source first, then write the body
+      for (longint unsigned i = 0; i < ctx_vl[ctx]; i++) begin
+        bit index_known = 1'b1;
+        bit known = 1'b1;
+        longint unsigned index;
+        longint unsigned value = 0;
+        case (funct3)
+          Opivv:   index = elem_read(ctx, vs1, i, size, index_known);
+          Opivx:   index = req.rs1;
+          default: index = longint'(insn[19:15]);
+        endcase
+        if (index < vlmax) value = elem_read(ctx, vs2, index, size, known);
+        values.push_back(value);
+        values_known.push_back(known && index_known);
+      end
+      for (longint unsigned i = ctx_vstart[ctx]; i < ctx_vl[ctx]; i++) begin
+        bit active = 1'b1;
+        bit active_known = 1'b1;
+        if (!vm) active = mask_bit(ctx, i, active_known);
+        if (!active && active_known) continue;
+        elem_write(ctx, vd, i, size, values[i], values_known[i] && active_known);
+      end
+      ctx_vstart[ctx] = 0;
+      return result;
+    endfunction
+
+    // vcompress packs the elements selected by vs1 to the bottom of vd
+    protected function sph_ref_result_t execute_compress(int ctx, core_issue_t req);
+      sph_ref_result_t result = result_none();
+      bit [31:0] insn = req.insn;
+      int vs2 = int'(insn[24:20]);
+      int vs1 = int'(insn[19:15]);
+      int vd = int'(insn[11:7]);
+      int size = get_sew(ctx) / 8;
+      int lmul = get_lmul(ctx);
+      bit [Vlen-1:0] select = mask_reg_value(ctx, vs1);
+      bit [Vlen-1:0] select_known = mask_reg_known(ctx, vs1);
+      longint unsigned values[$];
+      bit values_known[$];
+      bit order_known = 1'b1;
+
+      // RVV reserves the masked form and a nonzero vstart
+      if (!insn[25] || ctx_vstart[ctx] != 0) return result_illegal();
+      if (vd % lmul != 0 || vs2 % lmul != 0) return result_illegal();
+
+      // An unknown selector bit leaves every later position unknown
+      for (longint unsigned i = 0; i < ctx_vl[ctx]; i++) begin
+        bit known;
+        longint unsigned value;
+        order_known &= select_known[i];
+        if (!select[i] && select_known[i]) continue;
+        value = elem_read(ctx, vs2, i, size, known);
+        values.push_back(value);
+        values_known.push_back(known && order_known);
+      end
+      foreach (values[k]) elem_write(ctx, vd, k, size, values[k], values_known[k]);
+      if (!order_known) begin
+        for (longint unsigned k = values.size(); k < ctx_vl[ctx]; k++) begin
+          bit known;
+          longint unsigned value = elem_read(ctx, vd, k, size, known);
+          elem_write(ctx, vd, k, size, value, 1'b0);
+        end
+      end
       ctx_vstart[ctx] = 0;
       return result;
     endfunction
@@ -1552,6 +2146,111 @@ package sph_ref_pkg;
       return opv(F6Funary0, Opfvv, vd, vs2, UnaryCvtFX, vm);
     endfunction
 
+    // Compares into a mask register
+    static function bit [31:0] vmcmp(bit [5:0] funct6, bit [2:0] funct3, int vd, int vs2,
+                                     int field1, bit vm = 1'b1);
+      return opv(funct6, funct3, vd, vs2, field1, vm);
+    endfunction
+    static function bit [31:0] vmseq_vv(int vd, int vs2, int vs1, bit vm = 1'b1);
+      return opv(F6Mseq, Opivv, vd, vs2, vs1, vm);
+    endfunction
+    static function bit [31:0] vmslt_vx(int vd, int vs2, int rs1, bit vm = 1'b1);
+      return opv(F6Mslt, Opivx, vd, vs2, rs1, vm);
+    endfunction
+    static function bit [31:0] vmsgtu_vi(int vd, int vs2, int imm, bit vm = 1'b1);
+      return opv(F6Msgtu, Opivi, vd, vs2, imm, vm);
+    endfunction
+    static function bit [31:0] vmflt_vv(int vd, int vs2, int vs1, bit vm = 1'b1);
+      return opv(F6Mflt, Opfvv, vd, vs2, vs1, vm);
+    endfunction
+    static function bit [31:0] vmfge_vf(int vd, int vs2, int rs1, bit vm = 1'b1);
+      return opv(F6Mfge, Opfvf, vd, vs2, rs1, vm);
+    endfunction
+
+    // Merges
+    static function bit [31:0] vmerge_vvm(int vd, int vs2, int vs1);
+      return opv(F6Mv, Opivv, vd, vs2, vs1, 1'b0);
+    endfunction
+    static function bit [31:0] vmerge_vxm(int vd, int vs2, int rs1);
+      return opv(F6Mv, Opivx, vd, vs2, rs1, 1'b0);
+    endfunction
+    static function bit [31:0] vmerge_vim(int vd, int vs2, int imm);
+      return opv(F6Mv, Opivi, vd, vs2, imm, 1'b0);
+    endfunction
+    static function bit [31:0] vfmerge_vfm(int vd, int vs2, int rs1);
+      return opv(F6Mv, Opfvf, vd, vs2, rs1, 1'b0);
+    endfunction
+
+    // Mask-register logic, funct6 F6Mandn to F6Mxnor
+    static function bit [31:0] vmlogic_mm(bit [5:0] funct6, int vd, int vs2, int vs1);
+      return opv(funct6, Opmvv, vd, vs2, vs1, 1'b1);
+    endfunction
+
+    // Scalar and whole-register moves
+    static function bit [31:0] vmv_s_x(int vd, int rs1);
+      return opv(F6Wxunary0, Opmvx, vd, 0, rs1, 1'b1);
+    endfunction
+    static function bit [31:0] vfmv_s_f(int vd, int rs1);
+      return opv(F6Wxunary0, Opfvf, vd, 0, rs1, 1'b1);
+    endfunction
+    static function bit [31:0] vfmv_f_s(int rd, int vs2);
+      return opv(F6Wxunary0, Opfvv, rd, vs2, 0, 1'b1);
+    endfunction
+    static function bit [31:0] vmv_nr_r(int count, int vd, int vs2);
+      return opv(F6Mvnr, Opivi, vd, vs2, count - 1, 1'b1);
+    endfunction
+
+    // Reductions, funct6 F6Redsum to F6Redmax or F6Fredusum to F6Fredmax
+    static function bit [31:0] vred_vs(bit [5:0] funct6, int vd, int vs2, int vs1, bit vm = 1'b1);
+      return opv(funct6, Opmvv, vd, vs2, vs1, vm);
+    endfunction
+    static function bit [31:0] vfred_vs(bit [5:0] funct6, int vd, int vs2, int vs1, bit vm = 1'b1);
+      return opv(funct6, Opfvv, vd, vs2, vs1, vm);
+    endfunction
+
+    // Gather, compress, population count and find-first
+    static function bit [31:0] vrgather_vv(int vd, int vs2, int vs1, bit vm = 1'b1);
+      return opv(F6Rgather, Opivv, vd, vs2, vs1, vm);
+    endfunction
+    static function bit [31:0] vrgather_vx(int vd, int vs2, int rs1, bit vm = 1'b1);
+      return opv(F6Rgather, Opivx, vd, vs2, rs1, vm);
+    endfunction
+    static function bit [31:0] vrgather_vi(int vd, int vs2, int uimm, bit vm = 1'b1);
+      return opv(F6Rgather, Opivi, vd, vs2, uimm, vm);
+    endfunction
+    static function bit [31:0] vcompress_vm(int vd, int vs2, int vs1);
+      return opv(F6Compress, Opmvv, vd, vs2, vs1, 1'b1);
+    endfunction
+    static function bit [31:0] vcpop_m(int rd, int vs2, bit vm = 1'b1);
+      return opv(F6Wxunary0, Opmvv, rd, vs2, UnaryCpop, vm);
+    endfunction
+    static function bit [31:0] vfirst_m(int rd, int vs2, bit vm = 1'b1);
+      return opv(F6Wxunary0, Opmvv, rd, vs2, UnaryFirst, vm);
+    endfunction
+
+    // Outside the subset: divide, square root, widening and narrowing
+    static function bit [31:0] vdivu_vv(int vd, int vs2, int vs1, bit vm = 1'b1);
+      return opv(F6Vdivu, Opmvv, vd, vs2, vs1, vm);
+    endfunction
+    static function bit [31:0] vdiv_vx(int vd, int vs2, int rs1, bit vm = 1'b1);
+      return opv(F6Vdiv, Opmvx, vd, vs2, rs1, vm);
+    endfunction
+    static function bit [31:0] vfdiv_vv(int vd, int vs2, int vs1, bit vm = 1'b1);
+      return opv(F6Fdiv, Opfvv, vd, vs2, vs1, vm);
+    endfunction
+    static function bit [31:0] vfsqrt_v(int vd, int vs2, bit vm = 1'b1);
+      return opv(F6Funary1, Opfvv, vd, vs2, UnaryFsqrt, vm);
+    endfunction
+    static function bit [31:0] vwmul_vv(int vd, int vs2, int vs1, bit vm = 1'b1);
+      return opv(F6Vwmul, Opmvv, vd, vs2, vs1, vm);
+    endfunction
+    static function bit [31:0] vfwadd_vv(int vd, int vs2, int vs1, bit vm = 1'b1);
+      return opv(F6Fwadd, Opfvv, vd, vs2, vs1, vm);
+    endfunction
+    static function bit [31:0] vnsrl_wv(int vd, int vs2, int vs1, bit vm = 1'b1);
+      return opv(F6Nsrl, Opivv, vd, vs2, vs1, vm);
+    endfunction
+
     // Not in the supported subset
     static function bit [31:0] vwaddu_vv(int vd, int vs2, int vs1, bit vm = 1'b1);
       return opv(F6Waddu, Opmvv, vd, vs2, vs1, vm);
@@ -1649,6 +2348,9 @@ package sph_ref_pkg;
     // Mix in the instructions behind the model's arith_extended_legal
     bit arith_extended_legal;
 
+    // Mix in the instructions behind the model's xlu_extended_legal
+    bit xlu_extended_legal;
+
     // Generator state
     protected sph_ref_model shadow;
     protected int prog_ctx;
@@ -1665,6 +2367,7 @@ package sph_ref_pkg;
     int weight_fp = 22;
     int weight_mv = 4;
     int weight_csr = 4;
+    int weight_xlu = 35;
     int vstart_percent = 10;
     int mask_percent = 40;
 
@@ -2005,6 +2708,170 @@ package sph_ref_pkg;
       emit(issue(insn, {$urandom, $urandom}, 0, fscalar, $urandom_range(0, 4)));
     endfunction
 
+    // Register groups [a, a + a_count) and [b, b + b_count) share a register
+    protected static function bit overlap(int a, int a_count, int b, int b_count);
+      return a < b + b_count && b < a + a_count;
+    endfunction
+
+    // A group clear of two others, or -1
+    protected function int free_group(int group, bit avoid_v0, int first, int first_count,
+                                      int second, int second_count);
+      for (int tries = 0; tries < 64; tries++) begin
+        int pick = random_group(group, avoid_v0);
+        if (!overlap(
+                pick, group, first, first_count
+            ) && !overlap(
+                pick, group, second, second_count
+            ))
+          return pick;
+      end
+      return -1;
+    endfunction
+
+    // A mask destination outside the sources, or the lowest register of vs2,
+    // which are the overlaps RVV allows
+    protected function int mask_dest(int vs2, int vs1, int lmul);
+      int vd = free_group(1, 1'b0, vs2, lmul, vs1, lmul);
+      if (vd < 0 || $urandom_range(0, 4) == 0) vd = vs2;
+      return vd;
+    endfunction
+
+    protected function longint unsigned small_or_wide();
+      if ($urandom_range(0, 1)) return longint'($urandom_range(0, 40)) - 20;
+      return {$urandom, $urandom};
+    endfunction
+
+    protected function void gen_xlu();
+      int sew = shadow.get_sew(prog_ctx);
+      int lmul = shadow.get_lmul(prog_ctx);
+      longint unsigned vlmax = shadow.get_vlmax(prog_ctx);
+      bit vm = $urandom_range(0, 99) >= mask_percent;
+      int vs2 = random_group(lmul, 1'b0);
+      int vs1 = random_group(lmul, 1'b0);
+      int any1 = $urandom_range(0, 31);
+      int any2 = $urandom_range(0, 31);
+      int any3 = $urandom_range(0, 31);
+      int rs1 = random_reg();
+      int frm = $urandom_range(0, 4);
+      int imm = $urandom_range(0, 31);
+      int vd;
+      longint unsigned scalar = small_or_wide();
+      longint unsigned fscalar = (sew == 64) ? random_fp64() : {32'hFFFF_FFFF, random_fp32()};
+      bit [5:0] funct6;
+
+      case ($urandom_range(
+          0, 11
+      ))
+        0: begin
+          bit [5:0] vi_forms[6] = '{F6Mseq, F6Msne, F6Msleu, F6Msle, F6Msgtu, F6Msgt};
+          vd = mask_dest(vs2, vs1, lmul);
+          maybe_vstart();
+          case ($urandom_range(
+              0, 2
+          ))
+            0: emit(issue(opv(6'($urandom_range(F6Mseq, F6Msle)), Opivv, vd, vs2, vs1, vm)));
+            1:
+            emit(issue(opv(6'($urandom_range(F6Mseq, F6Msgt)), Opivx, vd, vs2, rs1, vm), scalar));
+            default: emit(issue(opv(vi_forms[$urandom_range(0, 5)], Opivi, vd, vs2, imm, vm)));
+          endcase
+        end
+        1: begin
+          bit [5:0] vv_forms[4] = '{F6Mfeq, F6Mfle, F6Mflt, F6Mfne};
+          bit [5:0] vf_forms[6] = '{F6Mfeq, F6Mfle, F6Mflt, F6Mfne, F6Mfgt, F6Mfge};
+          vd = mask_dest(vs2, vs1, lmul);
+          maybe_vstart();
+          if ($urandom_range(0, 1))
+            emit(issue(opv(vv_forms[$urandom_range(0, 3)], Opfvv, vd, vs2, vs1, vm), 0, 0, 0, frm));
+          else
+            emit(issue(
+                 opv(vf_forms[$urandom_range(0, 5)], Opfvf, vd, vs2, rs1, vm), 0, 0, fscalar, frm));
+        end
+        2: begin
+          vd = random_group(lmul, 1'b1);
+          maybe_vstart();
+          case ($urandom_range(
+              0, 3
+          ))
+            0: emit(issue(vmerge_vvm(vd, vs2, vs1)));
+            1: emit(issue(vmerge_vxm(vd, vs2, rs1), scalar));
+            2: emit(issue(vmerge_vim(vd, vs2, imm)));
+            default: emit(issue(vfmerge_vfm(vd, vs2, rs1), 0, 0, fscalar, frm));
+          endcase
+        end
+        3: begin
+          maybe_vstart();
+          emit(issue(vmlogic_mm(6'($urandom_range(F6Mandn, F6Mxnor)), any1, any2, any3)));
+        end
+        4: begin
+          if ($urandom_range(0, 1)) emit(issue(vmv_s_x(any1, rs1), scalar));
+          else emit(issue(vfmv_s_f(any1, rs1), 0, 0, fscalar, frm));
+        end
+        5: begin
+          case ($urandom_range(
+              0, 2
+          ))
+            0: emit(issue(vfmv_f_s(rs1, any1), 0, 0, 0, frm));
+            1: emit(issue(vcpop_m(rs1, any1, vm)));
+            default: emit(issue(vfirst_m(rs1, any1, vm)));
+          endcase
+        end
+        6: begin
+          int count = 1 << $urandom_range(0, 3);
+          maybe_vstart();
+          emit(issue(vmv_nr_r(count, random_group(count, 1'b0), random_group(count, 1'b0))));
+        end
+        7: emit(issue(vred_vs(6'($urandom_range(F6Redsum, F6Redmax)), any1, vs2, any2, vm)));
+        8: begin
+          bit [5:0] forms[4] = '{F6Fredusum, F6Fredosum, F6Fredmin, F6Fredmax};
+          funct6 = forms[$urandom_range(0, 3)];
+
+          // Small integers make an unordered sum exact in any order
+          if (funct6 == F6Fredusum && arith_extended_legal && $urandom_range(0, 1)) begin
+            emit(issue(vand_vx(vs2, vs2, rs1), 64'hFFF));
+            emit(issue(vfcvt_f_x_v(vs2, vs2), 0, 0, 0, frm));
+            any2 = vs2;
+          end
+          emit(issue(vfred_vs(funct6, any1, vs2, any2, vm), 0, 0, 0, frm));
+        end
+        9, 10: begin
+          vd = free_group(lmul, !vm, vs2, lmul, vs1, lmul);
+          if (vd < 0) return;
+
+          // Keep about half of the indices below VLMAX
+          case ($urandom_range(
+              0, 2
+          ))
+            0: begin
+              emit(issue(vand_vx(vs1, vs1, rs1), 2 * vlmax - 1));
+              maybe_vstart();
+              emit(issue(vrgather_vv(vd, vs2, vs1, vm)));
+            end
+            1: begin
+              maybe_vstart();
+              emit(issue(
+                   vrgather_vx(
+                       vd, vs2, rs1, vm
+                   ),
+                   $urandom_range(
+                       0, 3
+                   ) == 0 ? {$urandom, $urandom} : longint'($urandom_range(
+                       0, int'(vlmax) + 4))
+                   ));
+            end
+            default: begin
+              maybe_vstart();
+              emit(issue(vrgather_vi(vd, vs2, imm, vm)));
+            end
+          endcase
+        end
+        default: begin
+          vd = free_group(lmul, 1'b0, vs2, lmul, any1, 1);
+          if (vd < 0) return;
+          emit(issue(vcompress_vm(vd, vs2, any1)));
+        end
+      endcase
+    endfunction
+
     protected function void gen_csr_read();
       bit [11:0] csr;
       case ($urandom_range(
@@ -2046,6 +2913,7 @@ package sph_ref_pkg;
 
       shadow = new();
       shadow.arith_extended_legal = arith_extended_legal;
+      shadow.xlu_extended_legal = xlu_extended_legal;
       shadow.set_window(ctx, base, bound);
 
       // Preload the data area
@@ -2070,6 +2938,10 @@ package sph_ref_pkg;
         int pick = $urandom_range(0, 99);
         if (shadow.get_vill(prog_ctx)) begin
           gen_vset();
+          continue;
+        end
+        if (xlu_extended_legal && $urandom_range(0, 99) < weight_xlu) begin
+          gen_xlu();
           continue;
         end
         if (pick < weight_vset) begin
