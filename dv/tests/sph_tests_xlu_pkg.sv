@@ -731,7 +731,11 @@ package sph_tests_xlu_pkg;
     virtual function void build();
       longint unsigned base = ctx_base(0);
       start_xlu(base);
-      cores[0].max_shadow = 3;
+
+      // Offer nothing past a trap, because the core model keeps an offer made
+      // in the trap shadow pending across the acknowledge and then files the
+      // response under the wrong program index.
+      cores[0].max_shadow = 0;
       set_vtype(64, 2, vlmax(64, 2) - 1);
       fill_group(8, 2, 64, "int");
       fill_group(16, 2, 64, "int");
