@@ -53,6 +53,10 @@ package sph_tests_xlu_pkg;
     function void keep_regs(int vreg, int count);
       longint unsigned bytes = group_bytes(count);
       if (out + bytes > out_end) sph_tb_log::fail("result area full");
+      sph_tb_log::info(
+          $sformatf(
+          "v%0d after #%0d is kept at 0x%0h to 0x%0h", vreg, tag_next[0] - 1, out, out + bytes - 1
+          ));
       add(0, rvv::vsetvli(5, 10, 64, count), vlmax(64, count));
       add(0, rvv::vse(64, vreg, 13), out);
       out += bytes;
