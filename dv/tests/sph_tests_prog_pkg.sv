@@ -98,6 +98,7 @@ package sph_tests_prog_pkg;
       sph_ref_model shadow = new();
       shadow.arith_extended_legal = 1;
       shadow.mem_extended_legal   = 1;
+      shadow.xlu_extended_legal   = 1;
       shadow.set_window(ctx, lo, hi);
       foreach (image_addr[i]) begin
         for (int k = 0; k < 8; k++) shadow.mem_write(image_addr[i] + k, image_data[i][8*k+:8]);
@@ -140,6 +141,7 @@ package sph_tests_prog_pkg;
       longint unsigned ctx_lo[NumCtx];
       longint unsigned ctx_hi[NumCtx];
       model.mem_extended_legal = 1;
+      model.xlu_extended_legal = 1;
       foreach (ctx_lo[c]) begin
         ctx_lo[c] = '1;
         ctx_hi[c] = 0;
