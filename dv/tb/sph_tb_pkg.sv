@@ -53,6 +53,15 @@ package sph_tb_pkg;
     bit written[longint unsigned];
     err_range_t err_ranges[$];
 
+    // Strobed writes of each byte, counted since the last reset of the reference
+    int unsigned write_count[longint unsigned];
+
+    // Every window each context has had, so that bursts already in flight
+    // when a window moves are still attributed
+    longint unsigned win_lo[$];
+    longint unsigned win_hi[$];
+    int win_ctx[$];
+
     function void preload(longint unsigned addr, byte unsigned value);
       data[addr] = value;
     endfunction
@@ -100,6 +109,84 @@ package sph_tb_pkg;
       end
       return 0;
     endfunction
+
+    function void add_window(int ctx, longint unsigned lo, longint unsigned hi);
+      if (hi <= lo) return;
+      foreach (win_ctx[i]) if (win_ctx[i] == ctx && win_lo[i] == lo && win_hi[i] == hi) return;
+      win_ctx.push_back(ctx);
+      win_lo.push_back(lo);
+      win_hi.push_back(hi);
+    endfunction
+
+    // Name the contexts whose windows the bytes fall in, or return an empty
+    // string when they are all in the windows of exactly one context. Bytes
+    // outside every window are allowed because a line may straddle a bound.
+    function string window_owners(ref longint unsigned addrs[$]);
+      bit touched[int];
+      foreach (win_ctx[w]) begin
+        if (touched.exists(win_ctx[w])) continue;
+        foreach (addrs[i]) begin
+          if (addrs[i] >= win_lo[w] && addrs[i] < win_hi[w]) begin
+            touched[win_ctx[w]] = 1;
+            break;
+          end
+        end
+      end
+      return owner_names(touched);
+    endfunction
+
+    function string range_owners(longint unsigned lo, longint unsigned hi);
+      bit touched[int];
+      foreach (win_ctx[w]) if (lo < win_hi[w] && win_lo[w] < hi) touched[win_ctx[w]] = 1;
+      return owner_names(touched);
+    endfunction
+
+    static function string owner_names(bit touched[int]);
+      string names = "";
+      if (touched.size() == 1) return "";
+      foreach (touched[c]) names = {names, $sformatf(" %0d", c)};
+      return names == "" ? " none" : names;
+    endfunction
+
+    function void count_write(longint unsigned addr);
+      if (write_count.exists(addr)) write_count[addr]++;
+      else write_count[addr] = 1;
+    endfunction
+
+    function int unsigned writes_of(longint unsigned addr);
+      return write_count.exists(addr) ? write_count[addr] : 0;
+    endfunction
+
+    // Each store writes each of its bytes at least once and at most once per element that names it
+    function string check_write_counts(sph_ref_model model, output int checked);
+      longint unsigned addrs[$];
+      bit seen[longint unsigned];
+      string first = "";
+      int bad = 0;
+      checked = 0;
+      model.store_touched_addrs(addrs);
+      foreach (write_count[a]) addrs.push_back(a);
+      foreach (addrs[i]) begin
+        longint unsigned a = addrs[i];
+        int unsigned least;
+        int unsigned most;
+        int unsigned seen_writes = writes_of(a);
+        if (seen.exists(a)) continue;
+        seen[a] = 1;
+        if (in_error_range(a)) continue;
+        model.store_write_bounds(a, least, most);
+        checked++;
+        if (seen_writes < least || seen_writes > most) begin
+          if (first == "")
+            first = $sformatf(
+                "byte 0x%0h written %0d times, expected %0d to %0d", a, seen_writes, least, most
+            );
+          bad++;
+        end
+      end
+      if (bad == 0) return "";
+      return $sformatf("%0d bytes with a wrong write count, first %s", bad, first);
+    endfunction
   endclass
 
   // One read burst in the memory model
@@ -123,6 +210,7 @@ package sph_tb_pkg;
     longint unsigned due = 0;
     bit held = 0;
     logic [1:0] resp = AxiRespOkay;
+    longint unsigned strobed[$];
 
     // Bytes of a held burst, written to memory only with its B
     longint unsigned late_addr[$];
@@ -138,6 +226,12 @@ package sph_tb_pkg;
     int lat_max = 300;
     int ready_pct = 70;
     int valid_pct = 75;
+
+    // B latency apart from R when b_lat_min is set, and the chance of
+    // switching to another read burst between beats
+    int b_lat_min = -1;
+    int b_lat_max = -1;
+    int interleave_pct = 0;
 
     sph_tb_rd_txn rd_wait[$];
     sph_tb_rd_txn rd_cur;
@@ -288,9 +382,19 @@ package sph_tb_pkg;
       if (prot != 3'b010) fail($sformatf("%s prot 0x%0h is not 0b010", channel, prot));
     endfunction
 
+    function longint unsigned b_delay();
+      if (b_lat_min < 0) return longint'($urandom_range(lat_max, lat_min));
+      return longint'($urandom_range(b_lat_max < b_lat_min ? b_lat_min : b_lat_max, b_lat_min));
+    endfunction
+
     function void accept_ar(axi_ar_t ar);
       sph_tb_rd_txn txn = new();
+      string owners;
       check_addr("AR", ar.addr, ar.len, ar.size, ar.burst, ar.cache, ar.prot);
+      owners = mem.range_owners(ar.addr, ar.addr + (ar.len[1:0] + 1) * LineBytes);
+      if (owners != "")
+        fail($sformatf(
+             "AR at 0x%0h len %0d touches the windows of contexts%s", ar.addr, ar.len, owners));
       if (rd_busy.exists(ar.id)) fail($sformatf("ARID %0d already in flight", ar.id));
       rd_busy[ar.id] = 1;
       txn.id = ar.id;
@@ -342,6 +446,8 @@ package sph_tb_pkg;
         for (int i = 0; i < AxiStrbW; i++) begin
           if (strb[i] === 1'b1) begin
             bit [1:0] resp = mem.error_resp(line + i, line + i + 1, 1);
+            txn.strobed.push_back(line + i);
+            mem.count_write(line + i);
             if (resp != AxiRespOkay) begin
               txn.resp = resp;
             end else if (txn.held) begin
@@ -356,8 +462,13 @@ package sph_tb_pkg;
         end
         txn.got++;
         if (txn.got == txn.beats) begin
+          string owners = txn.strobed.size() == 0 ? "" : mem.window_owners(txn.strobed);
+          if (owners != "")
+            fail($sformatf(
+                 "write burst at 0x%0h touches the windows of contexts%s", txn.addr, owners));
+          txn.strobed.delete();
           void'(aw_q.pop_front());
-          txn.due = now() + $urandom_range(lat_max, lat_min);
+          txn.due = now() + b_delay();
           b_wait.push_back(txn);
         end
       end
@@ -441,9 +552,13 @@ package sph_tb_pkg;
       aw_ready = $urandom_range(99, 0) < ready_pct;
       w_ready  = $urandom_range(99, 0) < ready_pct;
 
-      // Read data, one burst at a time, bursts in any order
+      // Read data in any order of bursts, switching bursts between beats when asked
       if (!(r_valid && !r_fire)) begin
         r_valid = 0;
+        if (rd_cur != null && rd_cur.sent > 0 && $urandom_range(99, 0) < interleave_pct) begin
+          rd_wait.push_back(rd_cur);
+          rd_cur = null;
+        end
         if (rd_cur == null) begin
           int pick = pick_due_read();
           if (pick >= 0) begin
@@ -532,10 +647,20 @@ package sph_tb_pkg;
       vif.mem_vpu_w_ready[port] = 1;
     endfunction
 
+    // No address or data may be offered while the block is in reset
+    function void check_reset();
+      if (vif.vpu_mem_ar_valid[port] !== 1'b0) fail("AR valid not low in reset");
+      if (vif.vpu_mem_aw_valid[port] !== 1'b0) fail("AW valid not low in reset");
+      if (vif.vpu_mem_w_valid[port] !== 1'b0) fail("W valid not low in reset");
+    endfunction
+
     task run();
       forever begin
         @(negedge vif.clk);
-        if (vif.rst_n !== 1'b1) continue;
+        if (vif.rst_n !== 1'b1) begin
+          check_reset();
+          continue;
+        end
         sample ();
         @(posedge vif.clk);
         #1;
@@ -1013,6 +1138,9 @@ package sph_tb_pkg;
     // Run the model and the generator with the extended arithmetic subset
     bit arith_extended_legal = 0;
 
+    // Run the model with the extended load and store forms
+    bit mem_extended_legal = 0;
+
     // Default window layout, one MiB per context
     localparam longint unsigned WinStart = 64'h0000_0012_3400_0000;
     localparam longint unsigned WinStride = 64'h0000_0000_0100_0000;
@@ -1207,6 +1335,7 @@ package sph_tb_pkg;
       win_base[ctx]  = base;
       win_bound[ctx] = bound;
       model.set_window(ctx, base, bound);
+      mem.add_window(ctx, base, bound);
       apb.write(ctx_reg(ctx, 12'h08), base[31:0]);
       apb.write(ctx_reg(ctx, 12'h0C), {16'h0, base[47:32]});
       apb.write(ctx_reg(ctx, 12'h10), bound[31:0]);
@@ -1230,9 +1359,11 @@ package sph_tb_pkg;
     function void fresh_model();
       model = new();
       model.arith_extended_legal = arith_extended_legal;
+      model.mem_extended_legal = mem_extended_legal;
       foreach (cores[c]) cores[c].model = model;
       foreach (ctx_used[c]) if (ctx_used[c]) model.set_window(c, win_base[c], win_bound[c]);
       mem.written.delete();
+      mem.write_count.delete();
     endfunction
 
     // Every ready and valid output must be low while rst_ni is low
@@ -1345,6 +1476,13 @@ package sph_tb_pkg;
         sph_tb_log::fail($sformatf("%0d memory bytes differ, first %s", mismatches, first));
     endfunction
 
+    function void compare_write_counts();
+      int checked;
+      string error = mem.check_write_counts(model, checked);
+      sph_tb_log::info($sformatf("checked the write count of %0d stored bytes", checked));
+      if (error != "") sph_tb_log::fail(error);
+    endfunction
+
     task run();
       init_inputs();
       clock = new(vif);
@@ -1388,6 +1526,7 @@ package sph_tb_pkg;
       sph_tb_log::info("phase: build");
       model.reset();
       build();
+      model.mem_extended_legal = mem_extended_legal;
       sph_tb_log::info("phase: configure");
       configure_contexts();
       sph_tb_log::info("phase: run");
@@ -1396,6 +1535,7 @@ package sph_tb_pkg;
       wait_quiet();
       sph_tb_log::info("phase: check");
       compare_memory();
+      compare_write_counts();
       final_checks();
       foreach (cores[c])
         if (ctx_used[c])
