@@ -236,6 +236,10 @@ package sph_ref_pkg;
     // Lines whose read beats answer SLVERR or DECERR
     protected bit [1:0] read_error_lines[longint unsigned];
 
+    // Least and most writes of each byte that the stores so far allow
+    protected int unsigned store_least[longint unsigned];
+    protected int unsigned store_most[longint unsigned];
+
     function new();
       num_ctx = NumCtx;
       mem_extended_legal = 1'b0;
@@ -303,6 +307,32 @@ package sph_ref_pkg;
     function void mem_clear();
       mem_data.delete();
       mem_valid.delete();
+      store_least.delete();
+      store_most.delete();
+    endfunction
+
+    // A store writes each of its bytes at least once, and at most once per
+    // element that names the byte, because only duplicates may be written again.
+    function void store_write_bounds(longint unsigned addr, output int unsigned least,
+                                     output int unsigned most);
+      least = store_least.exists(addr) ? store_least[addr] : 0;
+      most  = store_most.exists(addr) ? store_most[addr] : 0;
+    endfunction
+
+    function void store_touched_addrs(ref longint unsigned addrs[$]);
+      addrs.delete();
+      foreach (store_least[addr]) addrs.push_back(addr);
+    endfunction
+
+    protected function void count_store(ref int unsigned names[longint unsigned]);
+      foreach (names[addr]) begin
+        if (!store_least.exists(addr)) begin
+          store_least[addr] = 0;
+          store_most[addr]  = 0;
+        end
+        store_least[addr] += 1;
+        store_most[addr] += names[addr];
+      end
     endfunction
 
     // Read errors, one 64-byte line each, as the memory model injects them
@@ -950,6 +980,7 @@ package sph_ref_pkg;
       int index_emul_log2;
       int group;
       longint unsigned evl;
+      int unsigned names[longint unsigned];
 
       // Decode the width and the access form
       case (width)
@@ -985,10 +1016,10 @@ package sph_ref_pkg;
         if (store && access == AccessStrided) return result_illegal();
       end
 
-      // Check legality and size the access
+      // Check legality and size the access. vs<n>r.v is encoded with EEW 8 only.
       if (access == AccessWhole) begin
         if (!vm || !(nf inside {3'd0, 3'd1, 3'd3, 3'd7})) return result_illegal();
-        if (eew < 32) return result_illegal();
+        if (store ? eew != 8 : eew < 32) return result_illegal();
         group = int'(nf) + 1;
         if (vd % group != 0) return result_illegal();
         size = eew / 8;
@@ -1061,7 +1092,7 @@ package sph_ref_pkg;
           result.cause = cause;
           result.vstart = int'(i);
           ctx_vstart[ctx] = int'(i);
-          return result;
+          break;
         end
 
         // Move the element
@@ -1070,6 +1101,8 @@ package sph_ref_pkg;
           if (store) begin
             mem_data[addr+k]  = vrf_data[index];
             mem_valid[addr+k] = vrf_known[index];
+            if (names.exists(addr + k)) names[addr+k]++;
+            else names[addr+k] = 1;
           end else begin
             vrf_data[index]  = mem_read(addr + k);
             vrf_known[index] = mem_known(addr + k);
@@ -1077,6 +1110,9 @@ package sph_ref_pkg;
         end
       end
 
+      // Elements below a fault are written, so they count as well
+      if (store) count_store(names);
+      if (result.trap) return result;
       ctx_vstart[ctx] = 0;
       return result;
     endfunction
