@@ -26,7 +26,7 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall lint/verilator.vlt --top-module
 VERILATOR_TB := $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal \
 	-Wno-lint -Wno-style --top-module sph_tb -CFLAGS -O1 -x-assign unique -x-initial unique
 
-.PHONY: all ci lint lint-format test test-header test-fpu test-verilator test-sim elab coverage clean \
+.PHONY: all ci lint lint-format test test-header test-fpu test-verilator test-sim elab coverage clean coalescing \
 	$(addprefix test-verilator-,$(BUILDS)) $(addprefix test-sim-,$(BUILDS)) $(addprefix lint-,$(BUILDS)) \
 	$(addprefix elab-,$(BUILDS))
 
@@ -109,6 +109,21 @@ $(addprefix test-sim-,$(BUILDS)): test-sim-%:
 	  --build "true" \
 	  --run "$(call SIM_RUN,{seed},$(BUILD)/sim_$*/cache) -f $(RTL_$*) -f $(CHECK_F) \
 	    -f $(MODELS_F) -f $(TB_F) $(TB_C) +test={test} +seed={seed}"
+
+# Memory requests of gathers over generated CSR index streams against 1.05 per distinct line, large build
+COALESCING_DIR := $(BUILD)/coalescing
+
+coalescing:
+	@mkdir -p $(COALESCING_DIR)
+	$(PYTHON) dv/tests/gen_csr_streams.py --out $(COALESCING_DIR)/streams.hex
+	@echo mem_coalescing > $(COALESCING_DIR)/list.txt
+	@$(PYTHON) dv/run_tests.py --label coalescing --list $(COALESCING_DIR)/list.txt --seeds 1 --jobs 1 \
+	  --log-dir $(COALESCING_DIR) --timeout 3600 \
+	  --build "$(VERILATOR_TB) -Mdir $(BUILD)/verilator_large/obj -o sim \
+	    -f $(RTL_large) -f $(CHECK_F) -f $(MODELS_F) -f $(TB_F) $(TB_C)" \
+	  --run "$(BUILD)/verilator_large/obj/sim +test={test} +seed={seed} \
+	    +csr_file=$(abspath $(COALESCING_DIR))/streams.hex"; \
+	status=$$?; grep -h "coalescing:" $(COALESCING_DIR)/mem_coalescing.seed1.log; exit $$status
 
 # Line and branch coverage of the RTL over the whole list, large build
 coverage:
