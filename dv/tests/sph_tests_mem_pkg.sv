@@ -683,6 +683,62 @@ package sph_tests_mem_pkg;
     endtask
   endclass
 
+  // A scatter held on its B keeps its own gather waiting but not another context's loads
+  class sph_test_scatter_hold extends sph_mem_test;
+    longint unsigned held_line;
+
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    virtual function void build();
+      longint unsigned base0 = ctx_base(0);
+      longint unsigned base1 = ctx_base(1);
+      longint unsigned dest = base0 + TableArea;
+      longint unsigned offsets[$];
+      longint unsigned count = vlmax(64, 8);
+      use_ctx(0, base0, base0 + WinSize);
+      use_ctx(1, base1, base1 + WinSize);
+      set_latency(40, 150, 100, 300);
+      add_register_init(0);
+
+      // Duplicate index across sorter groups, and the B of its line held
+      random_offsets(count, 8, 2 * count, 0, 20, offsets);
+      offsets[40] = offsets[2];
+      held_line   = dest + (offsets[2] & ~64'd63);
+      ports[(held_line/InterleaveBytes)%NumPorts].hold_line(held_line, 1);
+      add_index_load(0, IndexReg, 64, offsets);
+      add(0, rvv::vsetvli(5, 10, 64, 8), count);
+      add(0, rvv::vsoxei(64, StoreReg, 11, IndexReg), dest);
+      add(0, rvv::vluxei(64, DataReg, 11, IndexReg), dest);
+      add_group_store(0, DataReg, 64, 8);
+      add_dump(0, base0 + WinSize - dump_bytes());
+
+      // Strided loads of the other context meanwhile
+      preload_bytes(base1 + TableArea, 64'h1_0000);
+      add(1, rvv::vsetvli(5, 10, 64, 4), vlmax(64, 4));
+      for (int i = 0; i < 6; i++) begin
+        add(1, rvv::vlse(64, 8, 11, 12), base1 + TableArea + i * 64'h800, 8 * (i + 1));
+        add(1, rvv::vse(64, 8, 11), base1 + OutArea + i * group_bytes(4));
+      end
+      add_dump(1, base1 + WinSize - dump_bytes());
+    endfunction
+
+    virtual task body();
+      int port = int'((held_line / InterleaveBytes) % NumPorts);
+      if (dry()) dry_run();
+      start_cores();
+      wait_program(1, 50000);
+      sph_tb_log::info("context 1 finished while context 0's scatter waits for its B");
+      if (cores[0].done()) sph_tb_log::fail("context 0 finished with a scatter B still held");
+      if (ports[port].held_count(held_line, 1) == 0)
+        sph_tb_log::fail($sformatf("no write of line 0x%0h is held", held_line));
+      ports[port].release_line(held_line, 1);
+      sph_tb_log::info($sformatf("B of line 0x%0h released", held_line));
+      wait_cores();
+    endtask
+  endclass
+
   // Stores whose every element is masked off make no request
   class sph_test_masked_off_store extends sph_mem_test;
     function new(string name, virtual sph_tb_if vif);
@@ -1298,6 +1354,7 @@ package sph_tests_mem_pkg;
     sph_test_gather_fault gather_fault;
     sph_test_scatter_dups scatter_dups;
     sph_test_masked_off_store masked_off_store;
+    sph_test_scatter_hold scatter_hold;
     sph_test_overlap overlap;
     sph_test_store_b_error store_b_error;
     sph_test_spmv_two_ctx spmv_two_ctx;
@@ -1339,6 +1396,10 @@ package sph_tests_mem_pkg;
       "mem_masked_off_store": begin
         masked_off_store = new(name, vif);
         return masked_off_store;
+      end
+      "mem_scatter_hold": begin
+        scatter_hold = new(name, vif);
+        return scatter_hold;
       end
       "mem_overlap": begin
         overlap = new(name, vif);
