@@ -75,6 +75,7 @@ module sph_ctu_rob_formal
   logic fault_pend_q;
 
   logic flush_en;
+  logic in_flight;
   logic alloc_hit;
   logic lsq_hit;
   logic fault_hit;
@@ -85,7 +86,8 @@ module sph_ctu_rob_formal
   tag_t next_inst;
 
   assign flush_en = flush.valid && ctu_rob_flush_grant_i;
-  assign alloc_hit = issue_rob_alloc_i.valid && (issue_rob_alloc_i.ctx == ctx_t'(0)) && !flush_en;
+  assign in_flight = issue_rob_alloc_i.valid && (issue_rob_alloc_i.ctx == ctx_t'(0));
+  assign alloc_hit = in_flight && !flush_en;
   assign lsq_hit = lsq_rob_done_i.valid && (lsq_rob_done_i.ctx == ctx_t'(0)) &&
       (lsq_rob_done_i.epoch == epoch);
   assign fault_hit = lsq_hit && lsq_rob_done_i.fault;
@@ -102,7 +104,7 @@ module sph_ctu_rob_formal
       assume (issue_rob_alloc_i.vd == alloc_seq_q);
       assume (issue_rob_alloc_i.tag == alloc_inst_q);
       assume (!(issue_rob_alloc_i.trap && issue_rob_alloc_i.wait_lsq));
-      if (issue_rob_alloc_i.ctx == ctx_t'(0)) assume (!rob_full);
+      if (issue_rob_alloc_i.ctx == ctx_t'(0)) assume (count_q < CountW'(RobEntries));
     end
   end
 
@@ -154,9 +156,9 @@ module sph_ctu_rob_formal
     if (fault_hit) fault_q[lsq_rob_done_i.rob] <= 1'b1;
     if (lsq_hit) lsq_wait_q[lsq_rob_done_i.rob] <= 1'b0;
     if (alloc_hit) begin
-      illegal_q[rob_tail]  <= issue_rob_alloc_i.trap;
-      fault_q[rob_tail]    <= 1'b0;
-      lsq_wait_q[rob_tail] <= issue_rob_alloc_i.wait_lsq;
+      illegal_q[head_q+rob_idx_t'(count_q)]  <= issue_rob_alloc_i.trap;
+      fault_q[head_q+rob_idx_t'(count_q)]    <= 1'b0;
+      lsq_wait_q[head_q+rob_idx_t'(count_q)] <= issue_rob_alloc_i.wait_lsq;
     end
   end
 
@@ -190,8 +192,8 @@ module sph_ctu_rob_formal
   always_comb begin
     if (rst_ni) begin
       assert (count_q <= CountW'(RobEntries));
-      assert (rob_full == (count_q == CountW'(RobEntries)));
-      assert (rob_tail == head_q + rob_idx_t'(count_q));
+      assert (rob_full == ((count_q + CountW'(in_flight)) >= CountW'(RobEntries)));
+      assert (rob_tail == head_q + rob_idx_t'(count_q) + rob_idx_t'(in_flight));
     end
   end
 
@@ -238,6 +240,7 @@ module sph_ctu_rob_formal
       assert (u_dut.count_q == count_q);
       assert (u_dut.tail_q == head_q + rob_idx_t'(count_q));
       assert (u_dut.full_q == (count_q == CountW'(RobEntries)));
+      assert (u_dut.almost_full_q == (count_q == CountW'(RobEntries - 1)));
       assert (u_dut.trap_pend_q == fault_pend_q);
       assert (alloc_seq_q == commit_seq_q + seq_t'(count_q));
       if (fault_pend_q) assert (u_dut.trap_tag_q == head_inst_q);

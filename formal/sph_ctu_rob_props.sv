@@ -41,6 +41,7 @@ module sph_ctu_rob_props
   logic [1:0] resp_count_q;
 
   logic flush_en;
+  logic in_flight;
   logic alloc_hit;
   logic fault_hit;
   logic fault_commit;
@@ -50,7 +51,8 @@ module sph_ctu_rob_props
   rob_alloc_t head_entry;
 
   assign flush_en = rob_ctu_flush_o.valid && ctu_rob_flush_grant_i;
-  assign alloc_hit = issue_rob_alloc_i.valid && (issue_rob_alloc_i.ctx == ctx_i) && !flush_en;
+  assign in_flight = issue_rob_alloc_i.valid && (issue_rob_alloc_i.ctx == ctx_i);
+  assign alloc_hit = in_flight && !flush_en;
   assign fault_hit = lsq_rob_done_i.valid && lsq_rob_done_i.fault &&
       (lsq_rob_done_i.ctx == ctx_i) && (lsq_rob_done_i.epoch == rob_all_epoch_o);
   assign head_entry = entry_q[head_q];
@@ -80,8 +82,8 @@ module sph_ctu_rob_props
   always_ff @(posedge clk_i) begin
     if (fault_hit) fault_q[lsq_rob_done_i.rob] <= 1'b1;
     if (alloc_hit) begin
-      entry_q[rob_issue_tail_o] <= issue_rob_alloc_i;
-      fault_q[rob_issue_tail_o] <= 1'b0;
+      entry_q[head_q+rob_idx_t'(count_q)] <= issue_rob_alloc_i;
+      fault_q[head_q+rob_idx_t'(count_q)] <= 1'b0;
     end
     if (fault_commit) trap_tag_q <= head_entry.tag;
   end
@@ -110,10 +112,11 @@ module sph_ctu_rob_props
 
   a_rob_never_overflows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (count_q <= CountW'(RobEntries)) && (rob_issue_full_o == (count_q == CountW'(RobEntries))));
+      (count_q <= CountW'(RobEntries)) &&
+      (rob_issue_full_o == ((count_q + CountW'(in_flight)) >= CountW'(RobEntries))));
   a_rob_tail :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rob_issue_tail_o == head_q + rob_idx_t'(count_q));
+      rob_issue_tail_o == head_q + rob_idx_t'(count_q) + rob_idx_t'(in_flight));
   a_commit_allocated_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rob_all_commit_o.valid |-> (count_q != '0) && (rob_all_commit_o.rob == head_q) &&
@@ -124,7 +127,7 @@ module sph_ctu_rob_props
       rob_all_commit_o.valid |-> !head_entry.trap);
   a_flush_empties :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      flush_en |=> (count_q == '0) && (rob_issue_tail_o == head_q) && !rob_issue_full_o);
+      flush_en |=> (count_q == '0) && (rob_issue_tail_o == head_q + rob_idx_t'(in_flight)));
   a_resp_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (resp_count_q <= 2'd2) && (rob_core_cmpl_valid_o == (resp_count_q != '0)));

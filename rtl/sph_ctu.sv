@@ -70,17 +70,15 @@ module sph_ctu
     for (int g = 0; g < NumLg; g++) unit_stale |= lg_ctu_stale_i[g];
   end
 
-  // Keep the stale view for the epoch rule
-  logic unused_stale;
-  assign unused_stale = ^unit_stale;
-
   // Grant one flush per cycle
-  // Fixed priority is enough here because a context that has just trapped holds its issue
+  // A trap waits while any unit still holds work of an older epoch of its context. At most
+  // two epochs of a context are then in flight, so the 3-bit epoch never wraps onto a live
+  // report. Fixed priority is enough because a context that has just trapped holds its issue
   // until the core acknowledges, so it cannot trap again in the next cycle.
   always_comb begin
     ctu_rob_flush_grant = '0;
     for (int c = NumCtx - 1; c >= 0; c--) begin
-      if (rob_ctu_trap_req[c]) begin
+      if (rob_ctu_trap_req[c] && !unit_stale[c]) begin
         ctu_rob_flush_grant = '0;
         ctu_rob_flush_grant[c] = 1'b1;
       end

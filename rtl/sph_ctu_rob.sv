@@ -52,6 +52,8 @@ module sph_ctu_rob
     vtype_t vtype;
     logic vill;
     vl_t vl;
+    logic vstart_write;
+    vl_t vstart_next;
     logic has_scalar;
     logic [ElemOpsW-1:0] elem_ops;
   } rob_info_t;
@@ -82,6 +84,8 @@ module sph_ctu_rob
   logic [CountW-1:0] count_q;
   logic [CountW-1:0] count_d;
   logic full_q;
+  logic almost_full_q;
+  logic in_flight;
   logic ptr_en;
   epoch_t epoch_q;
 
@@ -109,6 +113,9 @@ module sph_ctu_rob
   logic vill_q;
   vl_t vl_q;
   logic vset_en;
+  vl_t vstart_q;
+  logic vstart_en;
+  vl_t flush_vstart;
 
   // Response accrual
   fflags_t fflags_acc_q;
@@ -129,7 +136,8 @@ module sph_ctu_rob
   logic [1:0] resp_count_d;
 
   // Accept allocations
-  assign alloc_en = issue_rob_alloc_i.valid && (issue_rob_alloc_i.ctx == ctx_i) && !flush_en;
+  assign in_flight = issue_rob_alloc_i.valid && (issue_rob_alloc_i.ctx == ctx_i);
+  assign alloc_en  = in_flight && !flush_en;
 
   always_comb begin
     info_new = '{
@@ -145,6 +153,8 @@ module sph_ctu_rob
         vtype: issue_rob_alloc_i.vtype,
         vill: issue_rob_alloc_i.vill,
         vl: issue_rob_alloc_i.vl,
+        vstart_write: issue_rob_alloc_i.vstart_write,
+        vstart_next: issue_rob_alloc_i.vstart_next,
         has_scalar: issue_rob_alloc_i.has_scalar,
         elem_ops: issue_rob_alloc_i.elem_ops
     };
@@ -272,15 +282,17 @@ module sph_ctu_rob
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q  <= '0;
-      tail_q  <= '0;
+      head_q <= '0;
+      tail_q <= '0;
       count_q <= '0;
-      full_q  <= 1'b0;
+      full_q <= 1'b0;
+      almost_full_q <= 1'b0;
     end else if (ptr_en) begin
-      head_q  <= head_d;
-      tail_q  <= tail_d;
+      head_q <= head_d;
+      tail_q <= tail_d;
       count_q <= count_d;
-      full_q  <= (count_d == CountW'(RobEntries));
+      full_q <= (count_d == CountW'(RobEntries));
+      almost_full_q <= (count_d == CountW'(RobEntries - 1));
     end
   end
 
@@ -294,7 +306,8 @@ module sph_ctu_rob
   end
 
   // Track committed configuration
-  assign vset_en = commit_en && head_info.vset;
+  assign vset_en   = commit_en && head_info.vset;
+  assign vstart_en = (commit_en && head_info.vstart_write) || flush_en;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -305,6 +318,17 @@ module sph_ctu_rob
       vtype_q <= head_info.vtype;
       vill_q  <= head_info.vill;
       vl_q    <= head_info.vl;
+    end
+  end
+
+  // An illegal instruction leaves vstart as the last CSR write or trap set it
+  assign flush_vstart = trap_pend_q ? vl_t'(trap_vstart_q) : vstart_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vstart_q <= '0;
+    end else if (vstart_en) begin
+      vstart_q <= flush_en ? flush_vstart : head_info.vstart_next;
     end
   end
 
@@ -391,9 +415,11 @@ module sph_ctu_rob
     end
   end
 
+  // Count the micro-op on the dispatch stage as allocated
+  assign rob_issue_tail_o = tail_q + rob_idx_t'(in_flight);
+  assign rob_issue_full_o = full_q || (almost_full_q && in_flight);
+
   // Drive outputs
-  assign rob_issue_tail_o = tail_q;
-  assign rob_issue_full_o = full_q;
   assign rob_all_epoch_o = epoch_q;
   assign rob_ctu_trap_req_o = trap_req;
 
@@ -404,7 +430,7 @@ module sph_ctu_rob
         vtype: vtype_q,
         vill: vill_q,
         vl: vl_q,
-        vstart: trap_pend_q ? vl_t'(trap_vstart_q) : vl_t'(head_state.vstart)
+        vstart: flush_vstart
     };
   end
 

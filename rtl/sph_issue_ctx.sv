@@ -301,6 +301,8 @@ module sph_issue_ctx
     crack_d.vtype = head.vtype;
     crack_d.vill = head.vill;
     crack_d.vl = head.vl;
+    crack_d.vstart_write = head.vstart_write;
+    crack_d.vstart_next = head.vstart_next;
     crack_d.has_scalar = head.has_scalar;
     unique case (head.kind)
       // Multiply-adds read vd as the accumulator whatever the mask and body

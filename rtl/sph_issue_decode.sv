@@ -580,6 +580,8 @@ module sph_issue_decode
     entry_o.vs2 = field_vs2;
     entry_o.vl = vl_i;
     entry_o.vstart = vstart_i;
+    entry_o.vstart_write = vstart_we_o;
+    entry_o.vstart_next = vstart_o;
     entry_o.sew64 = elem64;
     entry_o.uop_first = uop_first;
     entry_o.uop_last = uop_last;

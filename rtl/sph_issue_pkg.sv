@@ -36,6 +36,8 @@ package sph_issue_pkg;
     logic [2:0] uop_last;
     vl_t vl;
     vl_t vstart;
+    logic vstart_write;
+    vl_t vstart_next;
     xlen_t scalar;
     moq_idx_t moq;
     logic [CoreTagW-1:0] tag;
@@ -82,6 +84,8 @@ package sph_issue_pkg;
     vtype_t vtype;
     logic vill;
     vl_t vl;
+    logic vstart_write;
+    vl_t vstart_next;
     logic has_scalar;
   } crack_uop_t;
 

@@ -191,10 +191,12 @@ module sph_issue_rename
 
   assign crack_take_o = dispatch ? arb_grant : '0;
 
-  // Drive the dispatched micro-op
+  // Build the dispatched micro-op
   crack_uop_t sel;
   preg_t sel_vd;
   preg_t sel_old;
+  uop_t uop_d;
+  rob_alloc_t alloc_d;
 
   assign sel = crack_i[sel_ctx];
 
@@ -206,67 +208,110 @@ module sph_issue_rename
   assign sel_old = read_vd[sel_ctx];
 
   always_comb begin
-    issue_all_uop_o = '0;
-    issue_all_uop_o.ctx = sel_ctx;
-    issue_all_uop_o.epoch = ctu_all_epoch_i[sel_ctx];
-    issue_all_uop_o.rob = ctu_issue_rob_tail_i[sel_ctx];
-    issue_all_uop_o.op = sel.op;
-    issue_all_uop_o.fu = sel.fu;
-    issue_all_uop_o.sew64 = sel.sew64;
-    issue_all_uop_o.frm = sel.frm;
-    issue_all_uop_o.masked = sel.masked;
-    issue_all_uop_o.uop_idx = sel.uop_idx;
-    issue_all_uop_o.uop_last = sel.last;
-    issue_all_uop_o.vd_valid = sel.vd_valid;
-    issue_all_uop_o.vd = sel_vd;
-    issue_all_uop_o.old_valid = sel.old_valid;
-    issue_all_uop_o.old_vd = sel_old;
-    issue_all_uop_o.vs1_valid = sel.vs1_valid;
-    issue_all_uop_o.vs1 = read_vs1[sel_ctx];
-    issue_all_uop_o.vs2_valid = sel.vs2_valid;
-    issue_all_uop_o.vs2 = read_vs2[sel_ctx];
-    issue_all_uop_o.vs3_valid = sel.vs3_valid;
-    issue_all_uop_o.vs3 = sel_old;
-    issue_all_uop_o.v0 = read_v0[sel_ctx];
-    issue_all_uop_o.scalar = sel.scalar;
-    issue_all_uop_o.body_start = sel.body_start;
-    issue_all_uop_o.body_end = sel.body_end;
-    issue_all_uop_o.moq = sel.moq;
+    uop_d = '0;
+    uop_d.ctx = sel_ctx;
+    uop_d.epoch = ctu_all_epoch_i[sel_ctx];
+    uop_d.rob = ctu_issue_rob_tail_i[sel_ctx];
+    uop_d.op = sel.op;
+    uop_d.fu = sel.fu;
+    uop_d.sew64 = sel.sew64;
+    uop_d.frm = sel.frm;
+    uop_d.masked = sel.masked;
+    uop_d.uop_idx = sel.uop_idx;
+    uop_d.uop_last = sel.last;
+    uop_d.vd_valid = sel.vd_valid;
+    uop_d.vd = sel_vd;
+    uop_d.old_valid = sel.old_valid;
+    uop_d.old_vd = sel_old;
+    uop_d.vs1_valid = sel.vs1_valid;
+    uop_d.vs1 = read_vs1[sel_ctx];
+    uop_d.vs2_valid = sel.vs2_valid;
+    uop_d.vs2 = read_vs2[sel_ctx];
+    uop_d.vs3_valid = sel.vs3_valid;
+    uop_d.vs3 = sel_old;
+    uop_d.v0 = read_v0[sel_ctx];
+    uop_d.scalar = sel.scalar;
+    uop_d.body_start = sel.body_start;
+    uop_d.body_end = sel.body_end;
+    uop_d.moq = sel.moq;
   end
 
-  assign issue_rs_valid_o = dispatch && sel.to_rs;
-  assign issue_lsq_valid_o = dispatch && sel.to_lsq;
-  assign issue_xlu_valid_o = dispatch && sel.to_xlu;
-  assign issue_lg_alloc_o.valid = dispatch && sel.vd_valid;
-  assign issue_lg_alloc_o.preg = sel_vd;
-
-  // Write the ROB entry
+  // Form the ROB entry
   always_comb begin
-    issue_ctu_alloc_o = '0;
-    issue_ctu_alloc_o.valid = dispatch;
-    issue_ctu_alloc_o.ctx = sel_ctx;
-    issue_ctu_alloc_o.first = sel.first;
-    issue_ctu_alloc_o.last = sel.last;
-    issue_ctu_alloc_o.tag = sel.tag;
-    issue_ctu_alloc_o.wait_lg = sel.wait_lg;
-    issue_ctu_alloc_o.wait_lsq = sel.wait_lsq;
-    issue_ctu_alloc_o.wait_xlu = sel.wait_xlu;
-    issue_ctu_alloc_o.vd_valid = sel.vd_valid;
-    issue_ctu_alloc_o.arch_vd = sel.vd;
-    issue_ctu_alloc_o.vd = sel_vd;
-    issue_ctu_alloc_o.old_vd = sel_old;
-    issue_ctu_alloc_o.store = sel.store;
-    issue_ctu_alloc_o.mem = sel.mem;
-    issue_ctu_alloc_o.trap = sel.trap;
-    issue_ctu_alloc_o.cause = sel.trap ? CauseIllegal : '0;
-    issue_ctu_alloc_o.vset = sel.vset;
-    issue_ctu_alloc_o.vtype = sel.vtype;
-    issue_ctu_alloc_o.vill = sel.vill;
-    issue_ctu_alloc_o.vl = sel.vl;
-    issue_ctu_alloc_o.has_scalar = sel.has_scalar;
-    issue_ctu_alloc_o.scalar = sel.has_scalar ? sel.scalar : '0;
-    issue_ctu_alloc_o.elem_ops = ElemOpsW'(sel.body_end - sel.body_start);
+    alloc_d = '0;
+    alloc_d.valid = 1'b1;
+    alloc_d.ctx = sel_ctx;
+    alloc_d.first = sel.first;
+    alloc_d.last = sel.last;
+    alloc_d.tag = sel.tag;
+    alloc_d.wait_lg = sel.wait_lg;
+    alloc_d.wait_lsq = sel.wait_lsq;
+    alloc_d.wait_xlu = sel.wait_xlu;
+    alloc_d.vd_valid = sel.vd_valid;
+    alloc_d.arch_vd = sel.vd;
+    alloc_d.vd = sel_vd;
+    alloc_d.old_vd = sel_old;
+    alloc_d.store = sel.store;
+    alloc_d.mem = sel.mem;
+    alloc_d.trap = sel.trap;
+    alloc_d.cause = sel.trap ? CauseIllegal : '0;
+    alloc_d.vset = sel.vset;
+    alloc_d.vtype = sel.vtype;
+    alloc_d.vill = sel.vill;
+    alloc_d.vl = sel.vl;
+    alloc_d.vstart_write = sel.vstart_write;
+    alloc_d.vstart_next = sel.vstart_next;
+    alloc_d.has_scalar = sel.has_scalar;
+    alloc_d.scalar = sel.has_scalar ? sel.scalar : '0;
+    alloc_d.elem_ops = ElemOpsW'(sel.body_end - sel.body_start);
   end
+
+  // Register the dispatch
+  // The receivers build their entries from these flops in the next cycle. Their ready and
+  // credit outputs count the micro-op held here, and each drops it when its context is
+  // flushed in that cycle.
+  logic stage_valid_q;
+  logic stage_rs_q;
+  logic stage_lsq_q;
+  logic stage_xlu_q;
+  logic stage_lg_q;
+  uop_t stage_uop_q;
+  rob_alloc_t stage_alloc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+      stage_rs_q <= 1'b0;
+      stage_lsq_q <= 1'b0;
+      stage_xlu_q <= 1'b0;
+      stage_lg_q <= 1'b0;
+    end else begin
+      stage_valid_q <= dispatch;
+      stage_rs_q <= dispatch && sel.to_rs;
+      stage_lsq_q <= dispatch && sel.to_lsq;
+      stage_xlu_q <= dispatch && sel.to_xlu;
+      stage_lg_q <= dispatch && sel.vd_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dispatch) begin
+      stage_uop_q   <= uop_d;
+      stage_alloc_q <= alloc_d;
+    end
+  end
+
+  always_comb begin
+    issue_all_uop_o = stage_uop_q;
+    issue_ctu_alloc_o = stage_alloc_q;
+    issue_ctu_alloc_o.valid = stage_valid_q;
+  end
+
+  assign issue_rs_valid_o = stage_rs_q;
+  assign issue_lsq_valid_o = stage_lsq_q;
+  assign issue_xlu_valid_o = stage_xlu_q;
+  assign issue_lg_alloc_o.valid = stage_lg_q;
+  assign issue_lg_alloc_o.preg = stage_uop_q.vd;
 
   // Commit, allocate and restore
   logic [NumCtx-1:0] commit_here;

@@ -164,7 +164,7 @@ module sph_lsq
 
   for (genvar c = 0; c < NumCtx; c++) begin : gen_ctx
     assign ctx_flush[c] = ctu_all_flush_i.valid && (ctu_all_flush_i.ctx == ctx_t'(c));
-    assign ctx_disp[c]  = issue_lsq_valid_i && (issue_all_uop_i.ctx == ctx_t'(c));
+    assign ctx_disp[c]  = issue_lsq_valid_i && (issue_all_uop_i.ctx == ctx_t'(c)) && !ctx_flush[c];
 
     sph_lsq_moq u_moq (
         .clk_i           (clk_i),

@@ -56,18 +56,20 @@ module sph_lsq_sdb
   logic [NumCtx-1:0][QPtrW-1:0] cq_rd_q;
   logic [NumCtx-1:0][QPtrW-1:0] cq_wr_q;
 
-  // Take the lowest free slot on dispatch
+  // Take the lowest free slot on dispatch, unless the store's context is flushed
+  logic in_flight;
   logic take;
   sdb_idx_t take_slot;
   always_comb begin
-    take = disp_valid_i && (disp_uop_i.op == OpStore);
+    in_flight = disp_valid_i && (disp_uop_i.op == OpStore);
+    take = in_flight && !(flush_i.valid && (flush_i.ctx == disp_uop_i.ctx));
     take_slot = '0;
     for (int s = S - 1; s >= 0; s--) begin
       if (!valid_q[s]) take_slot = sdb_idx_t'(s);
     end
   end
 
-  // Work out credits from the shares
+  // Work out credits from the shares, counting the store on the dispatch stage as held
   always_comb begin
     logic [NumCtx-1:0][SdbCntW:0] held;
     logic [NumCtx-1:0][SdbCntW:0] unused_min;
@@ -75,11 +77,13 @@ module sph_lsq_sdb
     logic [SdbCntW:0] free_slots;
     free_slots = '0;
     for (int s = 0; s < S; s++) free_slots = free_slots + (SdbCntW + 1)'(!valid_q[s]);
+    free_slots   = free_slots - (SdbCntW + 1)'(in_flight);
     unused_total = '0;
     for (int c = 0; c < NumCtx; c++) begin
       held[c] = '0;
       for (int s = 0; s < S; s++)
       held[c] = held[c] + (SdbCntW + 1)'(valid_q[s] && ctx_q[s] == ctx_t'(c));
+      held[c] = held[c] + (SdbCntW + 1)'(in_flight && (disp_uop_i.ctx == ctx_t'(c)));
       unused_min[c] = '0;
       if (cfg_i[c].enable && ((SdbCntW + 1)'(cfg_i[c].sdb_min) > held[c])) begin
         unused_min[c] = (SdbCntW + 1)'(cfg_i[c].sdb_min) - held[c];

@@ -475,6 +475,8 @@ package sph_pkg;
     vtype_t vtype;
     logic vill;
     vl_t vl;
+    logic vstart_write;
+    vl_t vstart_next;
     logic has_scalar;
     xlen_t scalar;
     logic [ElemOpsW-1:0] elem_ops;

@@ -325,6 +325,8 @@ module sph_rs_bank
       .free_op_ctx_i   (path_free_ctx[PathOp]),
       .free_xfer_i     (path_free[PathXfer]),
       .free_xfer_ctx_i (path_free_ctx[PathXfer]),
+      .in_flight_i     (issue_rs_valid_i),
+      .in_flight_ctx_i (issue_all_uop_i.ctx),
       .rs_issue_ready_o(rs_issue_ready_o)
   );
 

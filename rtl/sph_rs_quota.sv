@@ -19,6 +19,10 @@ module sph_rs_quota
     input logic free_xfer_i,
     input ctx_t free_xfer_ctx_i,
 
+    // Micro-op on the dispatch stage, before the flush check
+    input logic in_flight_i,
+    input ctx_t in_flight_ctx_i,
+
     // Dispatch readiness
     output logic [NumCtx-1:0] rs_issue_ready_o
 );
@@ -27,6 +31,7 @@ module sph_rs_quota
   localparam int SumW = LimitW + $clog2(NumCtx) + 1;
 
   logic [NumCtx-1:0][RsCountW-1:0] count_q;
+  logic [NumCtx-1:0][RsCountW-1:0] count_view;
   logic [NumCtx-1:0][RsCountW-1:0] count_d;
   logic [NumCtx-1:0] count_en;
   logic [RsCountW-1:0] held;
@@ -67,14 +72,24 @@ module sph_rs_quota
     end
   end
 
+  // Count the micro-op on the dispatch stage as held
+  // Rename grants in the cycle that this micro-op reaches the bank, so readiness must leave
+  // room for both. A flushed micro-op is counted for that one cycle only.
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      count_view[c] = count_q[c] + RsCountW'(in_flight_i && (in_flight_ctx_i == ctx_t'(c)));
+    end
+  end
+
   // Sum free entries and unused minimums of enabled contexts
   always_comb begin
     held = '0;
     unused_total = '0;
     for (int c = 0; c < NumCtx; c++) begin
-      held = held + count_q[c];
-      if (cfg_all_ctx_i[c].enable && (LimitW'(count_q[c]) < LimitW'(cfg_all_ctx_i[c].rs_min))) begin
-        unused_min[c] = LimitW'(cfg_all_ctx_i[c].rs_min) - LimitW'(count_q[c]);
+      held = held + count_view[c];
+      if (cfg_all_ctx_i[c].enable
+          && (LimitW'(count_view[c]) < LimitW'(cfg_all_ctx_i[c].rs_min))) begin
+        unused_min[c] = LimitW'(cfg_all_ctx_i[c].rs_min) - LimitW'(count_view[c]);
       end else begin
         unused_min[c] = '0;
       end
@@ -87,8 +102,8 @@ module sph_rs_quota
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       below_min[c] = cfg_all_ctx_i[c].enable
-          && (LimitW'(count_q[c]) < LimitW'(cfg_all_ctx_i[c].rs_min));
-      below_cap[c] = LimitW'(count_q[c])
+          && (LimitW'(count_view[c]) < LimitW'(cfg_all_ctx_i[c].rs_min));
+      below_cap[c] = LimitW'(count_view[c])
           < (LimitW'(cfg_all_ctx_i[c].rs_min) + LimitW'(cfg_all_ctx_i[c].rs_cap));
       shared_free[c] = (SumW'(free_entries) + SumW'(unused_min[c])) > unused_total;
       rs_issue_ready_o[c] = (free_entries != '0)

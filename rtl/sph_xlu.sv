@@ -150,7 +150,10 @@ module sph_xlu
         (issue_all_uop_i.epoch == ctu_all_epoch_i[c]);
     assign job_pop[c] = rd_fire && (arb_grant_idx == ctx_t'(c));
     assign job_head[c] = job_q[c][job_rd_ptr_q[c]];
-    assign xlu_issue_ready_o[c] = (job_count_q[c] != JobCountW'(JobDepth));
+    // Leave room for the job on the dispatch stage
+    assign xlu_issue_ready_o[c] = (job_count_q[c] != JobCountW'(JobDepth)) &&
+        !(issue_xlu_valid_i && (issue_all_uop_i.ctx == ctx_t'(c)) &&
+          (job_count_q[c] == JobCountW'(JobDepth - 1)));
 
     // Request only when every lane group has the row
     for (genvar g = 0; g < NumLg; g++) begin : gen_lg_ready

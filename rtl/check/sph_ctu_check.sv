@@ -14,7 +14,10 @@ module sph_ctu_check
     input rob_alloc_t              issue_ctu_alloc_i,
     input rob_idx_t   [NumCtx-1:0] ctu_issue_rob_tail_o,
     input logic       [NumCtx-1:0] ctu_issue_rob_full_o,
+    input lg_done_t   [ NumLg-1:0] lg_ctu_done_i,
     input lsq_done_t               lsq_ctu_done_i,
+    input xlu_done_t               xlu_ctu_done_i,
+    input logic       [NumCtx-1:0] unit_stale_i,
 
     input commit_t [NumCtx-1:0] ctu_all_commit_o,
     input flush_t               ctu_all_flush_o,
@@ -28,6 +31,7 @@ module sph_ctu_check
 );
 
   localparam int CountW = RobW + 1;
+  localparam int LgCntW = $clog2(NumLg + 1);
 
   rob_idx_t [NumCtx-1:0] head_q;
   logic [NumCtx-1:0][CountW-1:0] count_q;
@@ -36,6 +40,10 @@ module sph_ctu_check
   logic [NumCtx-1:0] fault_pend_q;
   logic [NumCtx-1:0] fault_commit;
   logic [NumCtx-1:0][1:0] pending_q;
+  logic [NumCtx-1:0][RobEntries-1:0][LgCntW-1:0] lg_wait_q;
+  logic [NumCtx-1:0][RobEntries-1:0] lsq_wait_q;
+  logic [NumCtx-1:0] in_flight;
+  logic [NumCtx-1:0][RobEntries-1:0] live;
 
   logic [NumCtx-1:0] alloc_hit;
   logic [NumCtx-1:0] flush_hit;
@@ -43,8 +51,20 @@ module sph_ctu_check
   logic [NumCtx-1:0] resp_push;
   logic [NumCtx-1:0] resp_pop;
 
+  // Entries between head and tail
+  always_comb begin
+    rob_idx_t offset;
+    for (int c = 0; c < NumCtx; c++) begin
+      for (int e = 0; e < RobEntries; e++) begin
+        offset = rob_idx_t'(e) - head_q[c];
+        live[c][e] = (CountW'(offset) < count_q[c]);
+      end
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
+      in_flight[c] = issue_ctu_alloc_i.valid && (issue_ctu_alloc_i.ctx == ctx_t'(c));
       flush_hit[c] = ctu_all_flush_o.valid && (ctu_all_flush_o.ctx == ctx_t'(c));
       alloc_hit[c] = issue_ctu_alloc_i.valid && (issue_ctu_alloc_i.ctx == ctx_t'(c)) &&
           !flush_hit[c];
@@ -66,6 +86,8 @@ module sph_ctu_check
       fault_q   <= '0;
       fault_pend_q <= '0;
       pending_q <= '0;
+      lg_wait_q <= '0;
+      lsq_wait_q <= '0;
     end else begin
       for (int c = 0; c < NumCtx; c++) begin
         if (flush_hit[c]) begin
@@ -75,9 +97,22 @@ module sph_ctu_check
           head_q[c]  <= head_q[c] + rob_idx_t'(ctu_all_commit_o[c].valid);
           count_q[c] <= count_q[c] + CountW'(alloc_hit[c]) - CountW'(ctu_all_commit_o[c].valid);
         end
+        for (int g = 0; g < NumLg; g++) begin
+          if (lg_ctu_done_i[g].valid && (lg_ctu_done_i[g].ctx == ctx_t'(c)) &&
+              (lg_ctu_done_i[g].epoch == ctu_all_epoch_o[c])) begin
+            lg_wait_q[c][lg_ctu_done_i[g].rob] <= lg_wait_q[c][lg_ctu_done_i[g].rob] - LgCntW'(1);
+          end
+        end
+        if (lsq_ctu_done_i.valid && (lsq_ctu_done_i.ctx == ctx_t'(c)) &&
+            (lsq_ctu_done_i.epoch == ctu_all_epoch_o[c])) begin
+          lsq_wait_q[c][lsq_ctu_done_i.rob] <= 1'b0;
+        end
         if (alloc_hit[c]) begin
-          trap_q[c][ctu_issue_rob_tail_o[c]]  <= issue_ctu_alloc_i.trap;
-          fault_q[c][ctu_issue_rob_tail_o[c]] <= 1'b0;
+          trap_q[c][head_q[c]+rob_idx_t'(count_q[c])] <= issue_ctu_alloc_i.trap;
+          fault_q[c][head_q[c]+rob_idx_t'(count_q[c])] <= 1'b0;
+          lg_wait_q[c][head_q[c]+rob_idx_t'(count_q[c])] <=
+              issue_ctu_alloc_i.wait_lg ? LgCntW'(NumLg) : '0;
+          lsq_wait_q[c][head_q[c]+rob_idx_t'(count_q[c])] <= issue_ctu_alloc_i.wait_lsq;
         end
         if (fault_hit[c]) begin
           fault_q[c][lsq_ctu_done_i.rob] <= 1'b1;
@@ -89,18 +124,58 @@ module sph_ctu_check
   end
 
   for (genvar c = 0; c < NumCtx; c++) begin : gen_ctx
-    // ROB never overflows
+    // ROB never overflows, counting the micro-op on the dispatch stage
     a_alloc_not_full :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        alloc_hit[c] |-> !ctu_issue_rob_full_o[c]);
+        alloc_hit[c] |-> (count_q[c] < CountW'(RobEntries)));
     a_count_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni) count_q[c] <= CountW'(RobEntries));
     a_full_exact :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        ctu_issue_rob_full_o[c] == (count_q[c] == CountW'(RobEntries)));
+        ctu_issue_rob_full_o[c] ==
+        ((count_q[c] + CountW'(in_flight[c])) >= CountW'(RobEntries)));
     a_tail_follows :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        ctu_issue_rob_tail_o[c] == head_q[c] + rob_idx_t'(count_q[c]));
+        ctu_issue_rob_tail_o[c] == head_q[c] + rob_idx_t'(count_q[c]) + rob_idx_t'(in_flight[c]));
+
+    // Reports of the current epoch come from live micro-ops that wait for them
+    for (genvar g = 0; g < NumLg; g++) begin : gen_lg
+      a_lg_report_live :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          lg_ctu_done_i[g].valid && (lg_ctu_done_i[g].ctx == ctx_t'(c)) &&
+          (lg_ctu_done_i[g].epoch == ctu_all_epoch_o[c]) |->
+          live[c][lg_ctu_done_i[g].rob] && (lg_wait_q[c][lg_ctu_done_i[g].rob] != '0))
+      else
+        $error(
+            "context %0d: lane group %0d report of the current epoch from a flushed micro-op", c, g
+        );
+    end
+    a_lsq_report_live :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lsq_ctu_done_i.valid && (lsq_ctu_done_i.ctx == ctx_t'(c)) &&
+        (lsq_ctu_done_i.epoch == ctu_all_epoch_o[c]) |->
+        live[c][lsq_ctu_done_i.rob] && lsq_wait_q[c][lsq_ctu_done_i.rob])
+    else
+      $error(
+          "context %0d: LSQ report of the current epoch from a flushed micro-op (rob %0d live %0b wait %0b head %0d count %0d fault %0b)",
+          c,
+          lsq_ctu_done_i.rob,
+          live[c][lsq_ctu_done_i.rob],
+          lsq_wait_q[c][lsq_ctu_done_i.rob],
+          head_q[c],
+          count_q[c],
+          lsq_ctu_done_i.fault
+      );
+    a_xlu_report_live :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        xlu_ctu_done_i.valid && (xlu_ctu_done_i.ctx == ctx_t'(c)) &&
+        (xlu_ctu_done_i.epoch == ctu_all_epoch_o[c]) |-> live[c][xlu_ctu_done_i.rob])
+    else $error("context %0d: XLU report of the current epoch from a flushed micro-op", c);
+
+    // A trap waits until no unit holds an older epoch of its context
+    a_flush_not_stale :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) flush_hit[c] |-> !unit_stale_i[c])
+    else $error("context %0d flushed while a unit still holds an older epoch", c);
 
     // Commits in order, never an illegal entry
     a_commit_in_order :
@@ -161,7 +236,10 @@ bind sph_ctu sph_ctu_check u_ctu_check (
     .issue_ctu_alloc_i    (issue_ctu_alloc_i),
     .ctu_issue_rob_tail_o (ctu_issue_rob_tail_o),
     .ctu_issue_rob_full_o (ctu_issue_rob_full_o),
+    .lg_ctu_done_i        (lg_ctu_done_i),
     .lsq_ctu_done_i       (lsq_ctu_done_i),
+    .xlu_ctu_done_i       (xlu_ctu_done_i),
+    .unit_stale_i         (unit_stale),
     .ctu_all_commit_o     (ctu_all_commit_o),
     .ctu_all_flush_o      (ctu_all_flush_o),
     .ctu_all_epoch_o      (ctu_all_epoch_o),

@@ -30,6 +30,15 @@ module sph_issue_check
     input logic        [NumCtx-1:0]             xlu_ready_i,
     input logic        [NumCtx-1:0][       2:0] sdb_credit_i,
 
+    // Grant at rename, one cycle ahead of the receivers
+    input logic  grant_valid_i,
+    input ctx_t  grant_ctx_i,
+    input logic  grant_rs_i,
+    input logic  grant_xlu_i,
+    input logic  grant_store_i,
+    input logic  grant_alloc_i,
+    input preg_t grant_preg_i,
+
     // Rename state
     input logic [NumCtx-1:0] take_i,
     input preg_t [NumCtx-1:0][NumArchRegs-1:0] rat_i,
@@ -53,21 +62,36 @@ module sph_issue_check
   logic mapped_free;
   logic alloc_mapped;
   logic shared_overlap;
+  logic shared_orphan;
+  logic foreign_map;
+  logic [NumSharedRegs-1:0] shared_owned;
 
   always_comb begin
     mapped_free = 1'b0;
     alloc_mapped = 1'b0;
     shared_overlap = 1'b0;
+    foreign_map = 1'b0;
+    shared_owned = shared_free_i;
     for (int c = 0; c < NumCtx; c++) begin
       for (int v = 0; v < NumArchRegs; v++) begin
         mapped_free  = mapped_free || free_all[rat_i[c][v]];
-        alloc_mapped = alloc_mapped || (rat_i[c][v] == lg_alloc_i.preg);
+        alloc_mapped = alloc_mapped || (rat_i[c][v] == grant_preg_i);
+
+        // A map names only its own private registers and shared ones it owns
+        if (rat_i[c][v] >= preg_t'(SharedBase)) begin
+          foreign_map = foreign_map || !own_shared_i[c][rat_i[c][v]-preg_t'(SharedBase)];
+        end else begin
+          foreign_map = foreign_map || (rat_i[c][v] < preg_t'(c * PrivRegsPerCtx)) ||
+              (rat_i[c][v] >= preg_t'((c + 1) * PrivRegsPerCtx));
+        end
       end
       shared_overlap = shared_overlap || |(own_shared_i[c] & shared_free_i);
+      shared_owned   = shared_owned | own_shared_i[c];
       for (int d = c + 1; d < NumCtx; d++) begin
         shared_overlap = shared_overlap || |(own_shared_i[c] & own_shared_i[d]);
       end
     end
+    shared_orphan = !(&shared_owned);
   end
 
   default clocking cb @(posedge clk_i);
@@ -82,20 +106,33 @@ module sph_issue_check
   assert property ((rs_valid_i || lsq_valid_i || xlu_valid_i || lg_alloc_i.valid) |-> alloc_valid_i)
   else $error("receiver valid without a ROB allocation");
 
-  // Dispatch only into ready receivers
-  assert property (alloc_valid_i |-> !rob_full_i[alloc_ctx_i])
-  else $error("dispatch into a full ROB");
+  assert property (alloc_valid_i |-> (uop_ctx_i == alloc_ctx_i))
+  else $error("dispatch stage holds two contexts");
+
+  // Grant only into ready receivers, whose readiness already counts the staged micro-op
+  assert property (grant_valid_i |-> !rob_full_i[grant_ctx_i])
+  else $error("grant into a full ROB");
 
   for (genvar g = 0; g < NumLg; g++) begin : gen_rs
-    assert property (rs_valid_i |-> rs_ready_i[g][uop_ctx_i])
-    else $error("dispatch into a full RS bank");
+    assert property ((grant_valid_i && grant_rs_i) |-> rs_ready_i[g][grant_ctx_i])
+    else $error("grant into a full RS bank");
   end
 
-  assert property (xlu_valid_i |-> xlu_ready_i[uop_ctx_i])
-  else $error("dispatch into a busy XLU");
+  assert property ((grant_valid_i && grant_xlu_i) |-> xlu_ready_i[grant_ctx_i])
+  else $error("grant into a busy XLU");
 
-  assert property ((lsq_valid_i && uop_store_i) |-> (sdb_credit_i[uop_ctx_i] != '0))
-  else $error("store dispatched without a store data slot");
+  assert property ((grant_valid_i && grant_store_i) |-> (sdb_credit_i[grant_ctx_i] != '0))
+  else $error("store granted without a store data slot");
+
+  // The stage passes on exactly what was granted
+  assert property (grant_valid_i |=> alloc_valid_i && (alloc_ctx_i == $past(grant_ctx_i)))
+  else $error("granted micro-op lost on the dispatch stage");
+
+  assert property (!grant_valid_i |=> !alloc_valid_i)
+  else $error("dispatch stage valid without a grant");
+
+  assert property (grant_valid_i && grant_store_i |=> lsq_valid_i && uop_store_i)
+  else $error("granted store not passed to the load-store queue");
 
   // Operand roles of the arithmetic classes
   logic uop_accumulate;
@@ -125,17 +162,27 @@ module sph_issue_check
   else $error("FP operation dispatched with a reserved rounding mode");
 
   // Allocate only free registers, and only once
-  assert property (lg_alloc_i.valid |-> free_all[lg_alloc_i.preg] && !alloc_mapped)
+  assert property (grant_alloc_i |-> free_all[grant_preg_i] && !alloc_mapped)
   else $error("allocated register was not free");
 
-  assert property (lg_alloc_i.valid |=> !free_all[$past(lg_alloc_i.preg)])
+  assert property (grant_alloc_i |=> !free_all[$past(grant_preg_i)])
   else $error("allocated register still free");
 
+  assert property (grant_alloc_i |=> lg_alloc_i.valid && (lg_alloc_i.preg == $past(grant_preg_i)))
+  else $error("allocated register not sent to the lane groups");
+
+  // Every physical register has exactly one owner
   assert property (!mapped_free)
   else $error("free list holds a mapped register");
 
   assert property (!shared_overlap)
   else $error("shared register has two owners");
+
+  assert property (!shared_orphan)
+  else $error("shared register neither free nor owned");
+
+  assert property (!foreign_map)
+  else $error("map names a register that its context does not own");
 
   // Core issue channel protocol
   for (genvar c = 0; c < NumCtx; c++) begin : gen_core
@@ -186,6 +233,13 @@ bind sph_issue sph_issue_check u_issue_check (
     .rob_full_i        (ctu_issue_rob_full_i),
     .xlu_ready_i       (xlu_issue_ready_i),
     .sdb_credit_i      (lsq_issue_sdb_credit_i),
+    .grant_valid_i     (u_rename.dispatch),
+    .grant_ctx_i       (u_rename.sel_ctx),
+    .grant_rs_i        (u_rename.sel.to_rs),
+    .grant_xlu_i       (u_rename.sel.to_xlu),
+    .grant_store_i     (u_rename.sel.store),
+    .grant_alloc_i     (u_rename.dispatch && u_rename.sel.vd_valid),
+    .grant_preg_i      (u_rename.sel_vd),
     .take_i            (crack_take),
     .rat_i             (u_rename.rat_q),
     .priv_free_i       (u_rename.priv_free_q),

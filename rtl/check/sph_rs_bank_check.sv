@@ -67,10 +67,16 @@ module sph_rs_bank_check
   assign op_flush   = flush_valid && (flush_ctx == rs_lg_op_o.ctx);
   assign xfer_flush = flush_valid && (flush_ctx == rs_lg_xfer_o.ctx);
 
-  // Dispatch only into a ready context with a free entry
+  // Dispatch only into a context that was ready when rename granted it, one cycle earlier
+  logic [NumCtx-1:0] ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ready_q <= '0;
+    else ready_q <= rs_issue_ready_o;
+  end
+
   a_dispatch_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    issue_rs_valid_i |-> rs_issue_ready_o[issue_ctx])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_rs_valid_i |-> ready_q[issue_ctx])
   else $error("micro-op dispatched while the bank was not ready for its context");
 
   a_dispatch_free :

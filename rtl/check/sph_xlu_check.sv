@@ -112,9 +112,15 @@ module sph_xlu_check
   // Reads go out only when every lane group takes them
   assert property (@(posedge clk_i) disable iff (!rst_ni) xlu_lg_rd_o.valid |-> &lg_xlu_rd_ready_i);
 
-  // Rename never offers a job to a full queue
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      issue_xlu_valid_i |-> xlu_issue_ready_o[issue_ctx]);
+  // Rename never offers a job to a queue that was full when it granted, one cycle earlier
+  logic [NumCtx-1:0] ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ready_q <= '0;
+    else ready_q <= xlu_issue_ready_o;
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_xlu_valid_i |-> ready_q[issue_ctx]);
 
   for (genvar c = 0; c < NumCtx; c++) begin : gen_ctx
     assert property (@(posedge clk_i) disable iff (!rst_ni) job_count_q[c] <= ($clog2(
