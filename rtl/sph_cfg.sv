@@ -44,6 +44,10 @@ module sph_cfg
   localparam int SdbFloor = 3;
 
   logic active_q;
+  logic wait_q;
+  logic first;
+  logic [31:0] prdata_q;
+  logic pslverr_q;
   logic access;
   logic write_access;
   logic read_access;
@@ -82,10 +86,11 @@ module sph_cfg
     end
   end
 
-  // Decode the access
+  // Decode the access in its first cycle
   assign access = active_q && apb_cfg_req_i.psel && apb_cfg_req_i.penable;
-  assign write_access = access && apb_cfg_req_i.pwrite;
-  assign read_access = access && !apb_cfg_req_i.pwrite;
+  assign first = access && !wait_q;
+  assign write_access = first && apb_cfg_req_i.pwrite;
+  assign read_access = first && !apb_cfg_req_i.pwrite;
   assign block = apb_cfg_req_i.paddr[11:7];
   assign block_offset = block - FirstBlock;
   assign global_sel = (apb_cfg_req_i.paddr[11:8] == 4'h0);
@@ -183,11 +188,31 @@ module sph_cfg
     );
   end
 
-  // Answer in the access phase
+  // Answer after one wait state
+  // Read data and the error are registered in the first access cycle, so no path runs from
+  // the request to the response.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= 1'b0;
+    end else begin
+      wait_q <= first;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prdata_q  <= '0;
+      pslverr_q <= 1'b0;
+    end else if (first) begin
+      prdata_q  <= (read_access && mapped) ? rdata : '0;
+      pslverr_q <= !mapped || (write_access && refused);
+    end
+  end
+
   assign cfg_apb_rsp_o = '{
-          pready: active_q,
-          prdata: (read_access && mapped) ? rdata : '0,
-          pslverr: access && (!mapped || (write_access && refused))
+          pready: wait_q,
+          prdata: wait_q ? prdata_q : '0,
+          pslverr: wait_q && pslverr_q
       };
 
   assign cfg_irq_o = |ctx_irq;

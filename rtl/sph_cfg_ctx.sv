@@ -49,7 +49,7 @@ module sph_cfg_ctx
   localparam logic [4:0] RegErrAddrLo = 5'h11;
   localparam logic [4:0] RegErrAddrHi = 5'h12;
 
-  localparam int ElemCountW = 64;
+  localparam int HalfW = 32;
   localparam int StallCountW = 32;
   localparam int AddrHiW = AddrW - 32;
 
@@ -84,9 +84,12 @@ module sph_cfg_ctx
   logic stall_s1;
   logic mem_stall_s1;
   logic monitor_en;
-  logic [ElemCountW-1:0] elem_count_q;
-  logic [ElemCountW:0] elem_sum;
-  logic elem_count_en;
+  logic [HalfW-1:0] elem_low_q;
+  logic [HalfW:0] elem_low_sum;
+  logic elem_low_en;
+  logic elem_carry_q;
+  logic [HalfW-1:0] elem_top_q;
+  logic elem_sat_q;
   logic [31:0] elem_high_q;
   logic elem_high_en;
   logic [StallCountW-1:0] dstall_q;
@@ -194,15 +197,41 @@ module sph_cfg_ctx
     end
   end
 
-  // Count element-operations, saturating
-  assign elem_sum = {1'b0, elem_count_q} + (ElemCountW + 1)'(elem_ops_s1);
-  assign elem_count_en = (elem_ops_s1 != '0);
+  // Count element-operations in two halves, saturating
+  // The carry out of the low half reaches the high half one cycle later, so the count is
+  // the high half plus the pending carry, then the low half.
+  assign elem_low_sum = {1'b0, elem_low_q} + (HalfW + 1)'(elem_ops_s1);
+  assign elem_low_en  = (elem_ops_s1 != '0) && !elem_sat_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      elem_count_q <= '0;
-    end else if (elem_count_en) begin
-      elem_count_q <= elem_sum[ElemCountW] ? '1 : elem_sum[ElemCountW-1:0];
+      elem_low_q <= '0;
+    end else if (elem_low_en) begin
+      elem_low_q <= elem_low_sum[HalfW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      elem_carry_q <= 1'b0;
+    end else if (elem_low_en || elem_carry_q) begin
+      elem_carry_q <= elem_low_en && elem_low_sum[HalfW];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      elem_top_q <= '0;
+    end else if (elem_carry_q) begin
+      elem_top_q <= elem_top_q + HalfW'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      elem_sat_q <= 1'b0;
+    end else if (elem_carry_q && (elem_top_q == '1)) begin
+      elem_sat_q <= 1'b1;
     end
   end
 
@@ -213,7 +242,7 @@ module sph_cfg_ctx
     if (!rst_ni) begin
       elem_high_q <= '0;
     end else if (elem_high_en) begin
-      elem_high_q <= elem_count_q[ElemCountW-1:32];
+      elem_high_q <= elem_sat_q ? '1 : elem_top_q + HalfW'(elem_carry_q);
     end
   end
 
@@ -266,7 +295,7 @@ module sph_cfg_ctx
     ctx_bus_rdata_o  = cfg_rdata;
     ctx_bus_mapped_o = cfg_reg;
     unique case (bus_ctx_index_i)
-      RegElemOpsLo: ctx_bus_rdata_o = elem_count_q[31:0];
+      RegElemOpsLo: ctx_bus_rdata_o = elem_sat_q ? '1 : elem_low_q;
       RegElemOpsHi: ctx_bus_rdata_o = elem_high_q;
       RegDstall: ctx_bus_rdata_o = dstall_q;
       RegMstall: ctx_bus_rdata_o = mstall_q;

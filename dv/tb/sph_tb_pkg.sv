@@ -547,6 +547,7 @@ package sph_tb_pkg;
   // APB4 host
   class sph_tb_apb;
     virtual sph_tb_if vif;
+    static int MaxWaits = 4;
 
     function new(virtual sph_tb_if vif);
       this.vif = vif;
@@ -573,10 +574,15 @@ package sph_tb_pkg;
       req.penable = 1;
       vif.apb_vpu_req = req;
 
-      // Expect the answer in the first access cycle
+      // Wait for pready, which may take a few wait states
       @(negedge vif.clk);
-      if (vif.vpu_apb_rsp.pready !== 1'b1)
-        sph_tb_log::fail($sformatf("APB: pready low in the access phase at 0x%03h", addr));
+      for (int waits = 0; vif.vpu_apb_rsp.pready !== 1'b1; waits++) begin
+        if (waits == MaxWaits) begin
+          sph_tb_log::fail($sformatf("APB: pready low for %0d cycles at 0x%03h", waits, addr));
+          break;
+        end
+        @(negedge vif.clk);
+      end
       rdata = vif.vpu_apb_rsp.prdata;
       err   = vif.vpu_apb_rsp.pslverr;
 

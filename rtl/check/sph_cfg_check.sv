@@ -67,9 +67,13 @@ module sph_cfg_check
       apb_cfg_req_i.psel && !apb_cfg_req_i.penable |=> $stable(
       {apb_cfg_req_i.pwrite, apb_cfg_req_i.paddr, apb_cfg_req_i.pwdata, apb_cfg_req_i.pstrb}
   ));
-  a_ready_in_access :
+  a_one_wait_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      apb_cfg_req_i.psel && apb_cfg_req_i.penable |-> cfg_apb_rsp_o.pready);
+      apb_cfg_req_i.psel && apb_cfg_req_i.penable && !cfg_apb_rsp_o.pready |=>
+      cfg_apb_rsp_o.pready);
+  a_ready_only_in_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cfg_apb_rsp_o.pready |-> apb_cfg_req_i.psel && apb_cfg_req_i.penable);
   a_error_in_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cfg_apb_rsp_o.pslverr |-> apb_cfg_req_i.psel && apb_cfg_req_i.penable);
