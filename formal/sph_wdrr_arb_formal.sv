@@ -27,6 +27,7 @@ module sph_wdrr_arb_formal #(
   localparam int WaitW = $clog2(Bound + 2);
 
   logic [N-1:0] grant;
+  logic [N-1:0][CreditW+1:0] credit;
   logic grant_valid;
   logic [IdxW-1:0] grant_idx;
 
@@ -44,6 +45,7 @@ module sph_wdrr_arb_formal #(
       .cost_i       (cost_i),
       .weight_i     (weight_i),
       .burst_i      (burst_i),
+      .credit_o     (credit),
       .grant_o      (grant),
       .grant_valid_o(grant_valid),
       .grant_idx_o  (grant_idx),

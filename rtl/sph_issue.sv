@@ -29,6 +29,8 @@ module sph_issue
     output uop_t                                issue_all_uop_o,
     output logic                                issue_rs_valid_o,
     input  logic        [NumLg-1:0][NumCtx-1:0] rs_issue_ready_i,
+    input  logic        [NumLg-1:0][NumCtx-1:0] rs_issue_shared_i,
+    input  logic        [NumLg-1:0][NumCtx-1:0] rs_issue_wait_i,
     output preg_alloc_t                         issue_lg_alloc_o,
 
     // Load-store queue
@@ -106,6 +108,8 @@ module sph_issue
       .issue_all_uop_o       (issue_all_uop_o),
       .issue_rs_valid_o      (issue_rs_valid_o),
       .rs_issue_ready_i      (rs_issue_ready_i),
+      .rs_issue_shared_i     (rs_issue_shared_i),
+      .rs_issue_wait_i       (rs_issue_wait_i),
       .issue_lg_alloc_o      (issue_lg_alloc_o),
       .issue_lsq_valid_o     (issue_lsq_valid_o),
       .lsq_issue_sdb_credit_i(lsq_issue_sdb_credit_i),

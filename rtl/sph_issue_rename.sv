@@ -26,6 +26,8 @@ module sph_issue_rename
     output uop_t                                 issue_all_uop_o,
     output logic                                 issue_rs_valid_o,
     input  logic        [ NumLg-1:0][NumCtx-1:0] rs_issue_ready_i,
+    input  logic        [ NumLg-1:0][NumCtx-1:0] rs_issue_shared_i,
+    input  logic        [ NumLg-1:0][NumCtx-1:0] rs_issue_wait_i,
     output preg_alloc_t                          issue_lg_alloc_o,
     output logic                                 issue_lsq_valid_o,
     input  logic        [NumCtx-1:0][       2:0] lsq_issue_sdb_credit_i,
@@ -114,12 +116,16 @@ module sph_issue_rename
   logic shared_any;
   logic [SharedIdxW-1:0] shared_pick_idx;
   preg_t shared_pick;
+  logic [NumCtx-1:0] candidate;
+  logic [NumCtx-1:0] below_shared_cap;
   logic [NumCtx-1:0] shared_ok;
-  logic [NumCtx-1:0] rs_ok;
-  logic [NumCtx-1:0] resource_ok;
   logic [NumCtx-1:0] preg_ok;
-  logic [NumCtx-1:0] arb_req;
-  logic [NumCtx-1:0] arb_wait;
+  logic [NumCtx-1:0] preg_shared;
+  logic [NumCtx-1:0] preg_wait;
+  logic [NumCtx-1:0] rs_ok;
+  logic [NumCtx-1:0] rs_shared;
+  logic [NumCtx-1:0] rs_wait;
+  logic [NumCtx-1:0] own_ok;
   preg_t [NumCtx-1:0] new_vd;
   preg_t [NumCtx-1:0] read_vs1;
   preg_t [NumCtx-1:0] read_vs2;
@@ -132,25 +138,80 @@ module sph_issue_rename
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
+      candidate[c] = crack_valid_i[c] && !flush_i[c];
+
+      // Destination register, private first
       priv_any[c] = |priv_free_q[c];
       priv_pick[c] = preg_t'(c * PrivRegsPerCtx) + preg_t'(first_priv(priv_free_q[c]));
-      shared_ok[c] = shared_any &&
-          (shared_count_q[c] < cfg_all_ctx_i[c].preg_shared_cap[SharedCntW-1:0]);
+      below_shared_cap[c] = shared_count_q[c] < cfg_all_ctx_i[c].preg_shared_cap[SharedCntW-1:0];
+      shared_ok[c] = shared_any && below_shared_cap[c];
+      preg_ok[c] = !crack_i[c].vd_valid || priv_any[c] || shared_ok[c];
+      preg_shared[c] = crack_i[c].vd_valid && !priv_any[c];
+      preg_wait[c] = preg_shared[c] && !shared_any && below_shared_cap[c];
+
+      // An entry in every RS bank, from the minimum or the shared part
       rs_ok[c] = 1'b1;
+      rs_shared[c] = 1'b0;
+      rs_wait[c] = 1'b0;
       for (int g = 0; g < NumLg; g++) begin
         rs_ok[c] = rs_ok[c] && rs_issue_ready_i[g][c];
+        rs_shared[c] = rs_shared[c] || rs_issue_shared_i[g][c];
+        rs_wait[c] = rs_wait[c] || rs_issue_wait_i[g][c];
       end
-      resource_ok[c] = !ctu_issue_rob_full_i[c] && (!crack_i[c].to_rs || rs_ok[c]) &&
-          (!crack_i[c].to_xlu || xlu_issue_ready_i[c]) &&
+      if (!crack_i[c].to_rs) begin
+        rs_ok[c] = 1'b1;
+        rs_shared[c] = 1'b0;
+        rs_wait[c] = 1'b0;
+      end
+      for (int g = 0; g < NumLg; g++) begin
+        if (!rs_issue_ready_i[g][c] && !rs_issue_wait_i[g][c]) rs_wait[c] = 1'b0;
+      end
+
+      // Resources that no other context can hold
+      own_ok[c] = !ctu_issue_rob_full_i[c] && (!crack_i[c].to_xlu || xlu_issue_ready_i[c]) &&
           (!crack_i[c].store || (lsq_issue_sdb_credit_i[c] != '0));
-      preg_ok[c] = !crack_i[c].vd_valid || priv_any[c] || shared_ok[c];
-      arb_req[c] = crack_valid_i[c] && !flush_i[c] && resource_ok[c] && preg_ok[c];
-      arb_wait[c] = crack_valid_i[c] && !flush_i[c] && resource_ok[c] && !preg_ok[c];
+
       new_vd[c] = priv_any[c] ? priv_pick[c] : shared_pick;
       read_vs1[c] = rat_q[c][crack_i[c].vs1];
       read_vs2[c] = rat_q[c][crack_i[c].vs2];
       read_vd[c] = rat_q[c][crack_i[c].vd];
       read_v0[c] = rat_q[c][0];
+    end
+  end
+
+  // Claim shared pools for contexts that wait only on them
+  // A claim stays until the context dispatches, so that the register or entry freed later
+  // is not taken first by a context with less credit.
+  logic [NumCtx-1:0] preg_claim_q;
+  logic [NumCtx-1:0] rs_claim_q;
+  logic [NumCtx-1:0] shared_only;
+  logic [NumCtx-1:0] preg_claim;
+  logic [NumCtx-1:0] rs_claim;
+  logic [NumCtx-1:0] outranked;
+  logic [NumCtx-1:0] arb_req;
+  logic [NumCtx-1:0] arb_wait;
+  logic [NumCtx-1:0][CreditW+1:0] arb_credit;
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      shared_only[c] = candidate[c] && own_ok[c] && (preg_ok[c] || preg_wait[c]) &&
+          (rs_ok[c] || rs_wait[c]);
+      preg_claim[c] = shared_only[c] && preg_shared[c] && (preg_wait[c] || preg_claim_q[c]);
+      rs_claim[c] = shared_only[c] && rs_shared[c] && (rs_wait[c] || rs_claim_q[c]);
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      outranked[c] = 1'b0;
+      for (int w = 0; w < NumCtx; w++) begin
+        if ((w != c) && (arb_credit[w] > arb_credit[c]) &&
+            ((preg_claim[w] && preg_shared[c]) || (rs_claim[w] && rs_shared[c]))) begin
+          outranked[c] = 1'b1;
+        end
+      end
+      arb_req[c]  = candidate[c] && own_ok[c] && preg_ok[c] && rs_ok[c] && !outranked[c];
+      arb_wait[c] = shared_only[c] && !arb_req[c];
     end
   end
 
@@ -183,11 +244,22 @@ module sph_issue_rename
       .cost_i       (arb_cost),
       .weight_i     (arb_weight),
       .burst_i      (arb_burst),
+      .credit_o     (arb_credit),
       .grant_o      (arb_grant),
       .grant_valid_o(dispatch),
       .grant_idx_o  (sel_ctx),
       .advance_i    (dispatch)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      preg_claim_q <= '0;
+      rs_claim_q   <= '0;
+    end else begin
+      preg_claim_q <= preg_claim & ~crack_take_o;
+      rs_claim_q   <= rs_claim & ~crack_take_o;
+    end
+  end
 
   assign crack_take_o = dispatch ? arb_grant : '0;
 

@@ -177,6 +177,9 @@ module sph_lsq_rdport
     end
   end
 
+  logic [NumCtx-1:0][CreditW+1:0] ar_arb_credit;
+  logic [NumCtx-1:0][CreditW+1:0] xb_arb_credit;
+
   sph_wdrr_arb #(
       .N      (NumCtx),
       .WeightW(WeightW),
@@ -190,6 +193,7 @@ module sph_lsq_rdport
       .cost_i       (rq_cost),
       .weight_i     (arb_weight),
       .burst_i      (arb_burst),
+      .credit_o     (ar_arb_credit),
       .grant_o      (ar_grant),
       .grant_valid_o(ar_grant_valid),
       .grant_idx_o  (ar_grant_idx),
@@ -266,6 +270,7 @@ module sph_lsq_rdport
       .cost_i       (xb_cost),
       .weight_i     (arb_weight),
       .burst_i      (arb_burst),
+      .credit_o     (xb_arb_credit),
       .grant_o      (xb_grant),
       .grant_valid_o(xb_grant_valid),
       .grant_idx_o  (xb_grant_idx),
@@ -613,6 +618,7 @@ module sph_lsq_rdport
 
   // Fields that this port does not read
   logic unused_fields;
-  assign unused_fields = ^{r_i.last, ar_req_sel.early, pick_info.disp, pick_info.epoch};
+  assign unused_fields = ^{r_i.last, ar_req_sel.early, pick_info.disp, pick_info.epoch,
+                           ar_arb_credit, xb_arb_credit};
 
 endmodule

@@ -16,6 +16,8 @@ module sph_rs_bank
     input  logic              issue_rs_valid_i,
     input  uop_t              issue_all_uop_i,
     output logic [NumCtx-1:0] rs_issue_ready_o,
+    output logic [NumCtx-1:0] rs_issue_shared_o,
+    output logic [NumCtx-1:0] rs_issue_wait_o,
 
     // Wake-up
     input logic       [NumPregs-1:0][RowsPerReg-1:0] lg_rs_ready_i,
@@ -314,20 +316,22 @@ module sph_rs_bank
 
   // Entry shares and dispatch readiness
   sph_rs_quota u_quota (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .cfg_all_ctx_i   (cfg_all_ctx_i),
-      .flush_valid_i   (ctu_all_flush_i.valid),
-      .flush_ctx_i     (ctu_all_flush_i.ctx),
-      .alloc_i         (dispatch),
-      .alloc_ctx_i     (issue_all_uop_i.ctx),
-      .free_op_i       (path_free[PathOp]),
-      .free_op_ctx_i   (path_free_ctx[PathOp]),
-      .free_xfer_i     (path_free[PathXfer]),
-      .free_xfer_ctx_i (path_free_ctx[PathXfer]),
-      .in_flight_i     (issue_rs_valid_i),
-      .in_flight_ctx_i (issue_all_uop_i.ctx),
-      .rs_issue_ready_o(rs_issue_ready_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cfg_all_ctx_i    (cfg_all_ctx_i),
+      .flush_valid_i    (ctu_all_flush_i.valid),
+      .flush_ctx_i      (ctu_all_flush_i.ctx),
+      .alloc_i          (dispatch),
+      .alloc_ctx_i      (issue_all_uop_i.ctx),
+      .free_op_i        (path_free[PathOp]),
+      .free_op_ctx_i    (path_free_ctx[PathOp]),
+      .free_xfer_i      (path_free[PathXfer]),
+      .free_xfer_ctx_i  (path_free_ctx[PathXfer]),
+      .in_flight_i      (issue_rs_valid_i),
+      .in_flight_ctx_i  (issue_all_uop_i.ctx),
+      .rs_issue_ready_o (rs_issue_ready_o),
+      .rs_issue_shared_o(rs_issue_shared_o),
+      .rs_issue_wait_o  (rs_issue_wait_o)
   );
 
   // Form the arithmetic or copy step

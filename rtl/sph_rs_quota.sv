@@ -23,8 +23,10 @@ module sph_rs_quota
     input logic in_flight_i,
     input ctx_t in_flight_ctx_i,
 
-    // Dispatch readiness
-    output logic [NumCtx-1:0] rs_issue_ready_o
+    // Dispatch readiness, and whether a context takes or waits for a shared entry
+    output logic [NumCtx-1:0] rs_issue_ready_o,
+    output logic [NumCtx-1:0] rs_issue_shared_o,
+    output logic [NumCtx-1:0] rs_issue_wait_o
 );
 
   localparam int LimitW = 6;
@@ -108,6 +110,8 @@ module sph_rs_quota
       shared_free[c] = (SumW'(free_entries) + SumW'(unused_min[c])) > unused_total;
       rs_issue_ready_o[c] = (free_entries != '0)
           && (below_min[c] || (below_cap[c] && shared_free[c]));
+      rs_issue_shared_o[c] = !below_min[c];
+      rs_issue_wait_o[c] = !rs_issue_ready_o[c] && !below_min[c] && below_cap[c];
     end
   end
 

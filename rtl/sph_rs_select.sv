@@ -30,6 +30,8 @@ module sph_rs_select
   logic grant_valid;
   logic [$clog2(NumCtx > 1 ? NumCtx : 2)-1:0] grant_idx;
   logic unused_grant_idx;
+  logic [NumCtx-1:0][CreditW+1:0] ctx_credit;
+  logic unused_credit;
 
   // Collect requests per context
   always_comb begin
@@ -68,6 +70,7 @@ module sph_rs_select
       .cost_i       (ctx_cost),
       .weight_i     (ctx_weight),
       .burst_i      (ctx_burst),
+      .credit_o     (ctx_credit),
       .grant_o      (ctx_grant),
       .grant_valid_o(grant_valid),
       .grant_idx_o  (grant_idx),
@@ -83,5 +86,6 @@ module sph_rs_select
 
   assign pick_valid_o = grant_valid;
   assign unused_grant_idx = ^grant_idx;
+  assign unused_credit = ^ctx_credit;
 
 endmodule

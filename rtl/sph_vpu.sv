@@ -65,6 +65,8 @@ module sph_vpu
   preg_alloc_t issue_lg_alloc;
   logic [NumCtx-1:0] issue_cfg_stall;
   logic [NumLg-1:0][NumCtx-1:0] rs_issue_ready;
+  logic [NumLg-1:0][NumCtx-1:0] rs_issue_shared;
+  logic [NumLg-1:0][NumCtx-1:0] rs_issue_wait;
   logic [NumCtx-1:0] xlu_issue_ready;
 
   // Memory descriptors
@@ -134,6 +136,8 @@ module sph_vpu
       .issue_all_uop_o       (issue_all_uop),
       .issue_rs_valid_o      (issue_rs_valid),
       .rs_issue_ready_i      (rs_issue_ready),
+      .rs_issue_shared_i     (rs_issue_shared),
+      .rs_issue_wait_i       (rs_issue_wait),
       .issue_lg_alloc_o      (issue_lg_alloc),
       .issue_lsq_desc_valid_o(issue_lsq_desc_valid),
       .issue_lsq_desc_o      (issue_lsq_desc),
@@ -158,6 +162,8 @@ module sph_vpu
         .issue_rs_valid_i  (issue_rs_valid),
         .issue_all_uop_i   (issue_all_uop),
         .rs_issue_ready_o  (rs_issue_ready[g]),
+        .rs_issue_shared_o (rs_issue_shared[g]),
+        .rs_issue_wait_o   (rs_issue_wait[g]),
         .lg_rs_ready_i     (lg_all_ready[g]),
         .lg_rs_evt_i       (lg_rs_evt[g]),
         .lsq_rs_post_i     (lsq_rs_post[g]),

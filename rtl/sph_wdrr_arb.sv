@@ -17,6 +17,9 @@ module sph_wdrr_arb #(
     input logic [N-1:0][WeightW-1:0] weight_i,
     input logic [N-1:0][CreditW-1:0] burst_i,
 
+    // Credit of every requester
+    output logic [N-1:0][CreditW+1:0] credit_o,
+
     // Grant, taken when advance_i is high
     output logic [                    N-1:0] grant_o,
     output logic                             grant_valid_o,
@@ -87,6 +90,8 @@ module sph_wdrr_arb #(
       credit_d[grant_idx_o] = credit_view[grant_idx_o] - AccW'(cost_i[grant_idx_o]);
     end
   end
+
+  assign credit_o = credit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -190,6 +190,8 @@ module sph_xlu
   end
 
   // Pick a context, one row step per grant
+  logic [NumCtx-1:0][CreditW+1:0] arb_credit;
+
   sph_wdrr_arb #(
       .N      (NumCtx),
       .WeightW(WeightW),
@@ -203,6 +205,7 @@ module sph_xlu
       .cost_i       ('1),
       .weight_i     (arb_weight),
       .burst_i      (arb_burst),
+      .credit_o     (arb_credit),
       .grant_o      (arb_grant),
       .grant_valid_o(arb_grant_valid),
       .grant_idx_o  (arb_grant_idx),
@@ -357,7 +360,7 @@ module sph_xlu
 
   logic unused_inputs;
   assign unused_inputs = ^{lg_xlu_wr_ready_i, lg_xlu_cmp_i, ctu_all_flush_i, cfg_all_ctx_i,
-                           issue_all_uop_i};
+                           issue_all_uop_i, arb_credit};
 
   // Work of an older epoch held for the context
   // A flush ends the context's job at once, so no report of an older epoch leaves this unit.
