@@ -48,6 +48,7 @@ module sph_cfg
   logic first;
   logic [31:0] prdata_q;
   logic pslverr_q;
+  logic refused_q;
   logic access;
   logic write_access;
   logic read_access;
@@ -86,10 +87,10 @@ module sph_cfg
     end
   end
 
-  // Decode the access in its first cycle
+  // Decode the access, check a write in the first cycle and perform it in the second
   assign access = active_q && apb_cfg_req_i.psel && apb_cfg_req_i.penable;
   assign first = access && !wait_q;
-  assign write_access = first && apb_cfg_req_i.pwrite;
+  assign write_access = wait_q && apb_cfg_req_i.pwrite;
   assign read_access = first && !apb_cfg_req_i.pwrite;
   assign block = apb_cfg_req_i.paddr[11:7];
   assign block_offset = block - FirstBlock;
@@ -160,7 +161,7 @@ module sph_cfg
   // Steer the access to one context block
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      bus_ctx_wr_en[c] = write_access && ctx_sel[c] && !refused;
+      bus_ctx_wr_en[c] = write_access && ctx_sel[c] && !refused_q;
       bus_ctx_rd_en[c] = read_access && ctx_sel[c];
     end
   end
@@ -190,7 +191,8 @@ module sph_cfg
 
   // Answer after one wait state
   // Read data and the error are registered in the first access cycle, so no path runs from
-  // the request to the response.
+  // the request to the response. The request is held through the wait state, so the second
+  // cycle writes it with the check already registered.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_q <= 1'b0;
@@ -203,9 +205,11 @@ module sph_cfg
     if (!rst_ni) begin
       prdata_q  <= '0;
       pslverr_q <= 1'b0;
+      refused_q <= 1'b0;
     end else if (first) begin
       prdata_q  <= (read_access && mapped) ? rdata : '0;
-      pslverr_q <= !mapped || (write_access && refused);
+      pslverr_q <= !mapped || (apb_cfg_req_i.pwrite && refused);
+      refused_q <= refused;
     end
   end
 

@@ -132,18 +132,39 @@ module sph_issue_rename
   preg_t [NumCtx-1:0] read_vd;
   preg_t [NumCtx-1:0] read_v0;
 
+  // Register the arbitration settings
+  // They change only by APB writes, and a copy one cycle late keeps the configuration
+  // registers off the arbitration path.
+  weight_t [NumCtx-1:0] weight_q;
+  logic [NumCtx-1:0][CreditW-1:0] burst_q;
+  logic [NumCtx-1:0][SharedCntW-1:0] shared_cap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      weight_q <= '0;
+      burst_q <= '0;
+      shared_cap_q <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        weight_q[c] <= (cfg_all_ctx_i[c].weight == '0) ? weight_t'(1) : cfg_all_ctx_i[c].weight;
+        burst_q[c] <= cfg_all_ctx_i[c].burst_credit;
+        shared_cap_q[c] <= cfg_all_ctx_i[c].preg_shared_cap[SharedCntW-1:0];
+      end
+    end
+  end
+
   assign shared_any = |shared_free_q;
   assign shared_pick_idx = first_shared(shared_free_q);
   assign shared_pick = preg_t'(SharedBase) + preg_t'(shared_pick_idx);
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      candidate[c] = crack_valid_i[c] && !flush_i[c];
+      candidate[c] = crack_valid_i[c];
 
       // Destination register, private first
       priv_any[c] = |priv_free_q[c];
       priv_pick[c] = preg_t'(c * PrivRegsPerCtx) + preg_t'(first_priv(priv_free_q[c]));
-      below_shared_cap[c] = shared_count_q[c] < cfg_all_ctx_i[c].preg_shared_cap[SharedCntW-1:0];
+      below_shared_cap[c] = shared_count_q[c] < shared_cap_q[c];
       shared_ok[c] = shared_any && below_shared_cap[c];
       preg_ok[c] = !crack_i[c].vd_valid || priv_any[c] || shared_ok[c];
       preg_shared[c] = crack_i[c].vd_valid && !priv_any[c];
@@ -226,8 +247,8 @@ module sph_issue_rename
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       arb_cost[c]   = 3'd1;
-      arb_weight[c] = (cfg_all_ctx_i[c].weight == '0) ? weight_t'(1) : cfg_all_ctx_i[c].weight;
-      arb_burst[c]  = cfg_all_ctx_i[c].burst_credit;
+      arb_weight[c] = weight_q[c];
+      arb_burst[c]  = burst_q[c];
     end
   end
 
@@ -256,12 +277,17 @@ module sph_issue_rename
       preg_claim_q <= '0;
       rs_claim_q   <= '0;
     end else begin
-      preg_claim_q <= preg_claim & ~crack_take_o;
-      rs_claim_q   <= rs_claim & ~crack_take_o;
+      preg_claim_q <= preg_claim & ~crack_take_o & ~flush_i;
+      rs_claim_q   <= rs_claim & ~crack_take_o & ~flush_i;
     end
   end
 
   assign crack_take_o = dispatch ? arb_grant : '0;
+
+  // Drop a grant whose context is flushed in the same cycle
+  logic dispatch_live;
+
+  assign dispatch_live = dispatch && !flush_i[sel_ctx];
 
   // Build the dispatched micro-op
   crack_uop_t sel;
@@ -358,11 +384,11 @@ module sph_issue_rename
       stage_xlu_q <= 1'b0;
       stage_lg_q <= 1'b0;
     end else begin
-      stage_valid_q <= dispatch;
-      stage_rs_q <= dispatch && sel.to_rs;
-      stage_lsq_q <= dispatch && sel.to_lsq;
-      stage_xlu_q <= dispatch && sel.to_xlu;
-      stage_lg_q <= dispatch && sel.vd_valid;
+      stage_valid_q <= dispatch_live;
+      stage_rs_q <= dispatch_live && sel.to_rs;
+      stage_lsq_q <= dispatch_live && sel.to_lsq;
+      stage_xlu_q <= dispatch_live && sel.to_xlu;
+      stage_lg_q <= dispatch_live && sel.vd_valid;
     end
   end
 
@@ -439,15 +465,18 @@ module sph_issue_rename
       shared_count_d[c] = shared_count_q[c] + SharedCntW'(|alloc_shared[c]) -
           SharedCntW'(|commit_old_shared[c]);
       shared_set = shared_set | commit_old_shared[c];
-      shared_clear = shared_clear | alloc_shared[c];
 
       // Rebuild from the committed state, this cycle's commit included
+      // A grant in the cycle of its context's flush is dropped here and at the stage, so the
+      // flush reaches only the last multiplexers and stays off the arbitration path.
       if (flush_i[c]) begin
         rat_d[c] = commit_rat_d[c];
         priv_free_d[c] = ~commit_priv_d[c];
         own_shared_d[c] = commit_shared_d[c];
         shared_count_d[c] = commit_shared_count_d[c];
         shared_set = shared_set | (own_shared_q[c] & ~commit_shared_d[c]);
+      end else begin
+        shared_clear = shared_clear | alloc_shared[c];
       end
 
       rat_en[c] = alloc_here[c] || flush_i[c];
