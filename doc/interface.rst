@@ -156,6 +156,12 @@ do so before it raises the acknowledge if it resumes from the trapping
 instruction. The core resumes by reissuing from the trapping
 instruction, with the vector CSRs as the trap left them.
 
+A load or store trap sets vstart to the faulting element. An illegal
+instruction leaves vstart as the last committed CSR write or trap set it, or
+0 once a vector instruction after that write has committed. A ``csrr`` of
+vstart after the acknowledge returns this value, and the next vector
+instruction starts from it.
+
 Vector CSRs
 -----------
 
@@ -191,9 +197,11 @@ Configuration port
      - out
      - ``apb_rsp_t``: ``pready``, ``prdata``, ``pslverr``.
 
-The slave follows APB4. It answers every access in its access phase with
-``pready`` high, with no wait states. ``pready`` is low during reset and in
-the first cycle after it. Byte strobes are honoured on every writable
+The slave follows APB4 and answers every access after exactly one wait state.
+``pready`` is low in the first cycle of the access phase and high in the
+second, together with ``prdata`` and ``pslverr``. A write is checked in the
+first cycle and takes effect at the end of the second. ``pready`` is low
+during reset and outside an access phase. Byte strobes are honoured on every writable
 register, ``paddr[1:0]`` and ``pprot`` are ignored, and writes to read-only
 registers are ignored without an error. An access to an unmapped address
 reads 0, ignores writes and sets ``pslverr``. The register map is in
@@ -263,6 +271,37 @@ committed store sets the context's imprecise error status and address,
 raises ``vpu_core_error_o[c]`` and sets ``store_err`` on the next response
 that the context queues after the error. ERR_ADDR holds the start address of
 the failing write burst.
+
+Progress within the minimums
+----------------------------
+
+A context whose micro-ops stay inside its minimums keeps committing while the
+other contexts saturate the block. Take a micro-op of context ``v`` without
+memory access that is the oldest uncommitted micro-op of its context, has its
+sources ready, and needs no shared resource. With ``N`` contexts, ``w[c]``
+the weight and ``B[c]`` the burst credit of context ``c``, and ``L`` the
+lane-group latency of its operation (at most 10 cycles), it commits within
+
+``T = R + 1 + S + L + 2`` cycles,
+
+where ``R`` bounds the wait at rename and ``S`` the selection of its four rows
+in a bank:
+
+* ``R = N - 1 + sum over c != v of C[c]``. ``C[c]`` is the rename credit of
+  context ``c``, at most ``max(B[c], 4 w[c]) + 4 w[c]`` while context ``c``
+  claims no shared pool, and at most 1023 in any case.
+* ``S = 4 N + sum over c != v of (max(B[c], 4 w[c]) + 4 w[c])``, plus any
+  cycles in which the lane group refuses a step.
+
+With the reset values (weight 1, burst credit 32) and three other contexts,
+``R`` is at most 111 and ``S`` at most 124, so ``T`` is at most 248 cycles.
+If every other context has waited long on a shared pool, ``R`` grows to at
+most 3072 and ``T`` to at most 3209. A load or store adds the tracker
+arbitration of its port, which uses the same rule with a cost of one beat,
+and the latency of the memory. No interleaving of the other contexts can
+take a resource inside ``v``'s minimums. The bound follows from the
+arbiters. The formal proof of the arbiter covers the wait of one held
+request (``make formal``), and the whole bound has not been measured.
 
 Registers
 ---------
@@ -394,6 +433,15 @@ registers at ``0x100 + 0x80 * c``. All registers are 32 bits.
      - 0
      - Address [47:32] in [15:0].
 
+Minimums are reserved. Entries, slots and trackers below an enabled
+context's minimum are never given to another context, even while the owner
+is idle. A context holds at most its minimum plus its cap of each resource
+(RS entries per bank, store data slots, read and write trackers per port) and
+at most its cap of shared physical registers beyond its 40 private ones. The
+weight sets the context's share at rename (one micro-op), at each RS bank's
+select (one row) and at tracker allocation (one beat). The burst credit is
+the credit an idle context keeps for a burst when it wakes.
+
 A write that would make the sum of enabled contexts' minimums exceed a
 resource, or sets a read-tracker minimum below 8 or a store-slot minimum below
 3 on an enabled context, is refused with ``pslverr`` and leaves the register
@@ -403,8 +451,12 @@ resource. The counters are 64 bits (ELEMOPS) and 32 bits (DSTALL, MSTALL),
 saturate at all ones, and lag the counted event by one cycle. Reading
 ELEMOPS_LO latches the high half, which ELEMOPS_HI then returns, so the pair
 reads as one value. A store error in the cycle that ERR_STATUS is cleared
-sets the status again and records its own address. A changed minimum or cap applies to allocations after the write.
-A context already above a new limit allocates no more until it is below it.
+sets the status again and records its own address.
+
+A changed weight, burst credit, minimum or cap never cancels work in flight.
+It applies to allocations from the second cycle after the access completes.
+A context already above a new limit allocates no more until it is below it,
+and its entries are freed as its micro-ops issue and commit.
 Changing a window while the context has memory work in flight is allowed, and
 each element is checked against the window in force when its address is
 generated.

@@ -176,13 +176,45 @@ Operand roles:
      - vs2
      - unused
 
-The micro-op is placed on ``issue_all_uop`` with one valid per receiver:
+Dispatch
+--------
+
+Rename grants at most one micro-op per cycle and writes it into the dispatch
+stage, a register between rename and its receivers. In the next cycle the
+stage drives ``issue_all_uop`` with one valid per receiver:
 ``issue_rs_valid`` (every RS bank), ``issue_lsq_valid`` and
-``issue_xlu_valid``. Rename sends at most one micro-op per cycle and sends it
-only when every receiver it needs is ready for that context, so the
-receivers never refuse a valid. In the same cycle ``issue_ctu_alloc`` writes
-the ROB entry at ``ctu_issue_rob_tail[ctx]`` and ``issue_lg_alloc`` clears
-every row-ready bit of the new ``vd`` in every lane group.
+``issue_xlu_valid``. In that same cycle ``issue_ctu_alloc`` writes the ROB
+entry at the tail that rename read when it granted, and ``issue_lg_alloc``
+clears every row-ready bit of the new ``vd`` in every lane group.
+
+Rename grants a micro-op only when every receiver it needs is ready for that
+context, so the receivers never refuse a valid. Because a grant and the
+arrival of the previous micro-op fall in the same cycle, each receiver counts
+the micro-op on its dispatch inputs as already taken:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Counts the micro-op in the stage as
+   * - ``rs_issue_ready[g][ctx]``
+     - one more entry of its context in bank ``g``
+   * - ``xlu_issue_ready[ctx]``
+     - one more job in the context's queue
+   * - ``lsq_issue_sdb_credit[ctx]``
+     - one store data slot of its context fewer, for a store
+   * - ``ctu_issue_rob_tail[ctx]``, ``ctu_issue_rob_full[ctx]``
+     - one more ROB entry of its context
+
+A receiver drops the micro-op in the stage when ``ctu_all_flush`` names its
+context in the same cycle. Its readiness still counts it in that cycle, which
+only delays a grant by one cycle.
+
+An RS entry built from the stage takes the scoreboard and the row events of
+its own cycle. Events of the cycle between the grant and the entry are
+already in the scoreboard by then. Masks and posts for the micro-op cannot
+come earlier, because the XLU and the LSQ receive it in the same cycle as the
+RS banks.
 
 .. list-table:: Receivers by micro-op class
    :header-rows: 1
@@ -231,6 +263,28 @@ every row-ready bit of the new ``vd`` in every lane group.
 A masked micro-op sent to both the RS banks and the XLU carries
 ``op`` of its own class. The XLU treats any micro-op with ``masked`` set and
 ``fu`` other than ``FuXlu`` as a mask distribution job.
+
+Rename arbitration
+------------------
+
+Rename picks one context per cycle by weighted deficit round robin with a
+cost of one micro-op. A context requests when its head micro-op has every
+resource it needs. A context whose head waits only on a shared pool (a
+shared physical register, or a shared RS entry in a bank where the context
+has reached its minimum) still counts as a requester, gains credit and claims
+the pool. While a claim stands, no context with less credit takes a shared
+register or a shared RS entry from the claimed pool, so the next one freed
+goes to the claiming context with the most credit. A claim is dropped when
+the context dispatches, or when its head no longer waits only on shared
+pools. Allocations inside a context's own minimum (private registers, RS
+entries below the minimum) are never held back. Each bank reports on
+``rs_issue_shared[g][ctx]`` that the context's next entry would be a shared
+one and on ``rs_issue_wait[g][ctx]`` that it waits only for the shared part.
+
+A context without a request keeps its credit but gains nothing past its burst
+credit (``ARB[15:8]``). Credits are held in 10 bits and saturate at 1023.
+Store data slots have no claim. A context whose store waits for a slot is
+neither a requester nor a claimant until the LSQ's credit covers it.
 
 Memory descriptors
 ------------------
@@ -323,6 +377,15 @@ context's work whose epoch differs from the current one, and rename restores
 the RAT and free lists from the committed copy. Nothing of another context is
 touched.
 
+The CTU keeps a committed vstart per context beside the committed vtype. Every
+ROB entry carries ``vstart_write`` and ``vstart_next`` from decode. The commit
+of a CSR write to vstart sets the committed copy to the written value, and the
+commit of any vector instruction that decode let clear vstart sets it to 0.
+The flush of a memory fault carries the faulting element, and the flush of an
+illegal instruction carries the committed copy, so decode resumes with the
+vstart that the last CSR write left. Either way the committed copy takes the
+flushed value.
+
 Reports carry the epoch of their micro-op. The CTU ignores reports whose
 epoch is not the context's current one.
 
@@ -330,9 +393,12 @@ The lane groups, the XLU and the LSQ each raise ``*_ctu_stale[ctx]`` while
 they hold anything of the context (a row in a pipeline, a job, a sorter
 group, a write to the VRF or a report) whose epoch is not the context's
 current one. The CTU takes no trap of that context while any of them is
-raised, so at most two epochs of one context are ever in flight and a stale
-report can never match the current epoch, however many traps follow one
-another.
+raised. A trap that is ready waits at the head, and the ROB keeps accepting
+younger micro-ops, which the flush then discards. At most two epochs of one
+context are therefore in flight, and a stale report can never match the
+current epoch, however many traps follow one another. The CTU checker asserts
+that every report of a context's current epoch names a ROB entry between head
+and tail that still waits for that unit.
 
 Cross-lane unit
 ---------------
