@@ -202,7 +202,8 @@ module sph_issue_rename
 
   // Claim shared pools for contexts that wait only on them
   // A claim stays until the context dispatches, so that the register or entry freed later
-  // is not taken first by a context with less credit.
+  // is not taken first by a context with less credit. Claims take effect from their flops,
+  // one cycle after the wait starts, which keeps them off the arbitration path.
   logic [NumCtx-1:0] preg_claim_q;
   logic [NumCtx-1:0] rs_claim_q;
   logic [NumCtx-1:0] shared_only;
@@ -227,7 +228,7 @@ module sph_issue_rename
       outranked[c] = 1'b0;
       for (int w = 0; w < NumCtx; w++) begin
         if ((w != c) && (arb_credit[w] > arb_credit[c]) &&
-            ((preg_claim[w] && preg_shared[c]) || (rs_claim[w] && rs_shared[c]))) begin
+            ((preg_claim_q[w] && preg_shared[c]) || (rs_claim_q[w] && rs_shared[c]))) begin
           outranked[c] = 1'b1;
         end
       end
@@ -361,7 +362,6 @@ module sph_issue_rename
     alloc_d.vstart_next = sel.vstart_next;
     alloc_d.has_scalar = sel.has_scalar;
     alloc_d.scalar = sel.has_scalar ? sel.scalar : '0;
-    alloc_d.elem_ops = ElemOpsW'(sel.body_end - sel.body_start);
   end
 
   // Register the dispatch
@@ -403,6 +403,7 @@ module sph_issue_rename
     issue_all_uop_o = stage_uop_q;
     issue_ctu_alloc_o = stage_alloc_q;
     issue_ctu_alloc_o.valid = stage_valid_q;
+    issue_ctu_alloc_o.elem_ops = ElemOpsW'(stage_uop_q.body_end - stage_uop_q.body_start);
   end
 
   assign issue_rs_valid_o = stage_rs_q;

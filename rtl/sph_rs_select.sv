@@ -45,15 +45,21 @@ module sph_rs_select
       if (flush_valid_i && (flush_ctx_i == ctx_t'(c))) begin
         ctx_req[c] = 1'b0;
       end
-      ctx_cost[c]  = CostW'(1);
-      ctx_burst[c] = cfg_all_ctx_i[c].burst_credit;
+      ctx_cost[c] = CostW'(1);
     end
   end
 
-  // Treat a zero weight as one so that a requester always refills
-  always_comb begin
-    for (int c = 0; c < NumCtx; c++) begin
-      ctx_weight[c] = (cfg_all_ctx_i[c].weight == '0) ? weight_t'(1) : cfg_all_ctx_i[c].weight;
+  // Register the weights, treating a zero weight as one so that a requester always refills
+  // The copy is one cycle late, which keeps the configuration registers off the select path.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_weight <= '0;
+      ctx_burst  <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        ctx_weight[c] <= (cfg_all_ctx_i[c].weight == '0) ? weight_t'(1) : cfg_all_ctx_i[c].weight;
+        ctx_burst[c]  <= cfg_all_ctx_i[c].burst_credit;
+      end
     end
   end
 

@@ -35,15 +35,19 @@ module sph_wdrr_arb #(
   logic [N-1:0][AccW-1:0] credit_refill;
   logic [N-1:0][AccW-1:0] credit_view;
   logic [N-1:0] eligible_now;
+  logic [N-1:0] eligible_refill;
   logic [N-1:0] eligible_view;
   logic refill;
   logic [IdxW-1:0] last_q;
 
   // Refill adds weight times quantum, capped for idle requesters
+  // Eligibility after a refill is worked out from the uncapped sum, which is the same for a
+  // requester, so the request reaches the grant through the refill decision only.
   always_comb begin
     for (int i = 0; i < N; i++) begin
       logic [AccW:0] sum;
       sum = {1'b0, credit_q[i]} + (AccW + 1)'(weight_i[i] * Quantum);
+      eligible_refill[i] = (sum >= (AccW + 1)'(cost_i[i]));
       if (!(req_i[i] || wait_i[i]) && (sum > (AccW + 1)'(burst_i[i]))) begin
         sum = (credit_q[i] > AccW'(burst_i[i])) ? {1'b0, credit_q[i]} : (AccW + 1)'(burst_i[i]);
       end
@@ -60,8 +64,8 @@ module sph_wdrr_arb #(
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      credit_view[i]   = refill ? credit_refill[i] : credit_q[i];
-      eligible_view[i] = req_i[i] && (credit_view[i] >= AccW'(cost_i[i]));
+      credit_view[i] = refill ? credit_refill[i] : credit_q[i];
+      eligible_view[i] = req_i[i] && (refill ? eligible_refill[i] : (credit_q[i] >= AccW'(cost_i[i])));
     end
   end
 
