@@ -454,7 +454,7 @@ reads as one value. A store error in the cycle that ERR_STATUS is cleared
 sets the status again and records its own address.
 
 A changed weight, burst credit, minimum or cap never cancels work in flight.
-It applies to allocations from the second cycle after the access completes.
+It applies to allocations at most two cycles after the access completes.
 A context already above a new limit allocates no more until it is below it,
 and its entries are freed as its micro-ops issue and commit.
 Changing a window while the context has memory work in flight is allowed, and
