@@ -85,7 +85,8 @@ once, which takes under a minute.
      - Proved (42 s)
    * - Same
      - The ROB never holds more than 32 entries, and ``rob_issue_full_o`` and
-       ``rob_issue_tail_o`` follow its occupancy
+       ``rob_issue_tail_o`` follow its occupancy plus the allocation on the
+       dispatch stage
      - Same
      - Proved
    * - Same

@@ -78,6 +78,16 @@ Directed tests
    * - ``regmap``
      - Every register's reset value, read and write with byte strobes,
        RW1C, and PSLVERR on unmapped addresses and refused writes
+   * - ``dispatch_fill``
+     - Every context fills the RS banks, its ROB and the store data buffer
+       behind held loads, with random weights, minimums and caps, and row
+       events arriving in the cycle after dispatch
+   * - ``nine_traps``
+     - Nine traps in a row on one context while a dropped read of its first
+       epoch is held for 300 cycles, then a store and a reload of the line
+   * - ``csr_vstart_trap``
+     - vstart written by each CSR form, an illegal instruction, the
+       acknowledge, then a read of vstart and a load that starts from it
 
 The register header is checked against the register table of the
 interface guide by ``dv/tests/check_regs_header.py``.
