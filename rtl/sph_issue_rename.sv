@@ -26,6 +26,8 @@ module sph_issue_rename
     output uop_t                                 issue_all_uop_o,
     output logic                                 issue_rs_valid_o,
     input  logic        [ NumLg-1:0][NumCtx-1:0] rs_issue_ready_i,
+    input  logic        [ NumLg-1:0][NumCtx-1:0] rs_issue_shared_i,
+    input  logic        [ NumLg-1:0][NumCtx-1:0] rs_issue_wait_i,
     output preg_alloc_t                          issue_lg_alloc_o,
     output logic                                 issue_lsq_valid_o,
     input  logic        [NumCtx-1:0][       2:0] lsq_issue_sdb_credit_i,
@@ -114,17 +116,42 @@ module sph_issue_rename
   logic shared_any;
   logic [SharedIdxW-1:0] shared_pick_idx;
   preg_t shared_pick;
+  logic [NumCtx-1:0] candidate;
+  logic [NumCtx-1:0] below_shared_cap;
   logic [NumCtx-1:0] shared_ok;
-  logic [NumCtx-1:0] rs_ok;
-  logic [NumCtx-1:0] resource_ok;
   logic [NumCtx-1:0] preg_ok;
-  logic [NumCtx-1:0] arb_req;
-  logic [NumCtx-1:0] arb_wait;
+  logic [NumCtx-1:0] preg_shared;
+  logic [NumCtx-1:0] preg_wait;
+  logic [NumCtx-1:0] rs_ok;
+  logic [NumCtx-1:0] rs_shared;
+  logic [NumCtx-1:0] rs_wait;
+  logic [NumCtx-1:0] own_ok;
   preg_t [NumCtx-1:0] new_vd;
   preg_t [NumCtx-1:0] read_vs1;
   preg_t [NumCtx-1:0] read_vs2;
   preg_t [NumCtx-1:0] read_vd;
   preg_t [NumCtx-1:0] read_v0;
+
+  // Register the arbitration settings
+  // They change only by APB writes, and a copy one cycle late keeps the configuration
+  // registers off the arbitration path.
+  weight_t [NumCtx-1:0] weight_q;
+  logic [NumCtx-1:0][CreditW-1:0] burst_q;
+  logic [NumCtx-1:0][SharedCntW-1:0] shared_cap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      weight_q <= '0;
+      burst_q <= '0;
+      shared_cap_q <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        weight_q[c] <= (cfg_all_ctx_i[c].weight == '0) ? weight_t'(1) : cfg_all_ctx_i[c].weight;
+        burst_q[c] <= cfg_all_ctx_i[c].burst_credit;
+        shared_cap_q[c] <= cfg_all_ctx_i[c].preg_shared_cap[SharedCntW-1:0];
+      end
+    end
+  end
 
   assign shared_any = |shared_free_q;
   assign shared_pick_idx = first_shared(shared_free_q);
@@ -132,25 +159,81 @@ module sph_issue_rename
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
+      candidate[c] = crack_valid_i[c];
+
+      // Destination register, private first
       priv_any[c] = |priv_free_q[c];
       priv_pick[c] = preg_t'(c * PrivRegsPerCtx) + preg_t'(first_priv(priv_free_q[c]));
-      shared_ok[c] = shared_any &&
-          (shared_count_q[c] < cfg_all_ctx_i[c].preg_shared_cap[SharedCntW-1:0]);
+      below_shared_cap[c] = shared_count_q[c] < shared_cap_q[c];
+      shared_ok[c] = shared_any && below_shared_cap[c];
+      preg_ok[c] = !crack_i[c].vd_valid || priv_any[c] || shared_ok[c];
+      preg_shared[c] = crack_i[c].vd_valid && !priv_any[c];
+      preg_wait[c] = preg_shared[c] && !shared_any && below_shared_cap[c];
+
+      // An entry in every RS bank, from the minimum or the shared part
       rs_ok[c] = 1'b1;
+      rs_shared[c] = 1'b0;
+      rs_wait[c] = 1'b0;
       for (int g = 0; g < NumLg; g++) begin
         rs_ok[c] = rs_ok[c] && rs_issue_ready_i[g][c];
+        rs_shared[c] = rs_shared[c] || rs_issue_shared_i[g][c];
+        rs_wait[c] = rs_wait[c] || rs_issue_wait_i[g][c];
       end
-      resource_ok[c] = !ctu_issue_rob_full_i[c] && (!crack_i[c].to_rs || rs_ok[c]) &&
-          (!crack_i[c].to_xlu || xlu_issue_ready_i[c]) &&
+      if (!crack_i[c].to_rs) begin
+        rs_ok[c] = 1'b1;
+        rs_shared[c] = 1'b0;
+        rs_wait[c] = 1'b0;
+      end
+      for (int g = 0; g < NumLg; g++) begin
+        if (!rs_issue_ready_i[g][c] && !rs_issue_wait_i[g][c]) rs_wait[c] = 1'b0;
+      end
+
+      // Resources that no other context can hold
+      own_ok[c] = !ctu_issue_rob_full_i[c] && (!crack_i[c].to_xlu || xlu_issue_ready_i[c]) &&
           (!crack_i[c].store || (lsq_issue_sdb_credit_i[c] != '0));
-      preg_ok[c] = !crack_i[c].vd_valid || priv_any[c] || shared_ok[c];
-      arb_req[c] = crack_valid_i[c] && !flush_i[c] && resource_ok[c] && preg_ok[c];
-      arb_wait[c] = crack_valid_i[c] && !flush_i[c] && resource_ok[c] && !preg_ok[c];
+
       new_vd[c] = priv_any[c] ? priv_pick[c] : shared_pick;
       read_vs1[c] = rat_q[c][crack_i[c].vs1];
       read_vs2[c] = rat_q[c][crack_i[c].vs2];
       read_vd[c] = rat_q[c][crack_i[c].vd];
       read_v0[c] = rat_q[c][0];
+    end
+  end
+
+  // Claim shared pools for contexts that wait only on them
+  // A claim stays until the context dispatches, so that the register or entry freed later
+  // is not taken first by a context with less credit. Claims take effect from their flops,
+  // one cycle after the wait starts, which keeps them off the arbitration path.
+  logic [NumCtx-1:0] preg_claim_q;
+  logic [NumCtx-1:0] rs_claim_q;
+  logic [NumCtx-1:0] shared_only;
+  logic [NumCtx-1:0] preg_claim;
+  logic [NumCtx-1:0] rs_claim;
+  logic [NumCtx-1:0] outranked;
+  logic [NumCtx-1:0] arb_req;
+  logic [NumCtx-1:0] arb_wait;
+  logic [NumCtx-1:0][CreditW+1:0] arb_credit;
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      shared_only[c] = candidate[c] && own_ok[c] && (preg_ok[c] || preg_wait[c]) &&
+          (rs_ok[c] || rs_wait[c]);
+      preg_claim[c] = shared_only[c] && preg_shared[c] && (preg_wait[c] || preg_claim_q[c]);
+      rs_claim[c] = shared_only[c] && rs_shared[c] && (rs_wait[c] || rs_claim_q[c]);
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      outranked[c] = 1'b0;
+      for (int w = 0; w < NumCtx; w++) begin
+        if ((w != c) && (arb_credit[w] > arb_credit[c]) &&
+            ((preg_claim_q[w] && preg_shared[c]) || (rs_claim_q[w] && rs_shared[c]))) begin
+          outranked[c] = 1'b1;
+        end
+      end
+      arb_req[c]  = candidate[c] && own_ok[c] && preg_ok[c] && rs_ok[c] && !outranked[c];
+      arb_wait[c] = shared_only[c] && !arb_req[c];
     end
   end
 
@@ -165,8 +248,8 @@ module sph_issue_rename
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       arb_cost[c]   = 3'd1;
-      arb_weight[c] = (cfg_all_ctx_i[c].weight == '0) ? weight_t'(1) : cfg_all_ctx_i[c].weight;
-      arb_burst[c]  = cfg_all_ctx_i[c].burst_credit;
+      arb_weight[c] = weight_q[c];
+      arb_burst[c]  = burst_q[c];
     end
   end
 
@@ -183,18 +266,36 @@ module sph_issue_rename
       .cost_i       (arb_cost),
       .weight_i     (arb_weight),
       .burst_i      (arb_burst),
+      .credit_o     (arb_credit),
       .grant_o      (arb_grant),
       .grant_valid_o(dispatch),
       .grant_idx_o  (sel_ctx),
       .advance_i    (dispatch)
   );
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      preg_claim_q <= '0;
+      rs_claim_q   <= '0;
+    end else begin
+      preg_claim_q <= preg_claim & ~crack_take_o & ~flush_i;
+      rs_claim_q   <= rs_claim & ~crack_take_o & ~flush_i;
+    end
+  end
+
   assign crack_take_o = dispatch ? arb_grant : '0;
 
-  // Drive the dispatched micro-op
+  // Drop a grant whose context is flushed in the same cycle
+  logic dispatch_live;
+
+  assign dispatch_live = dispatch && !flush_i[sel_ctx];
+
+  // Build the dispatched micro-op
   crack_uop_t sel;
   preg_t sel_vd;
   preg_t sel_old;
+  uop_t uop_d;
+  rob_alloc_t alloc_d;
 
   assign sel = crack_i[sel_ctx];
 
@@ -206,67 +307,110 @@ module sph_issue_rename
   assign sel_old = read_vd[sel_ctx];
 
   always_comb begin
-    issue_all_uop_o = '0;
-    issue_all_uop_o.ctx = sel_ctx;
-    issue_all_uop_o.epoch = ctu_all_epoch_i[sel_ctx];
-    issue_all_uop_o.rob = ctu_issue_rob_tail_i[sel_ctx];
-    issue_all_uop_o.op = sel.op;
-    issue_all_uop_o.fu = sel.fu;
-    issue_all_uop_o.sew64 = sel.sew64;
-    issue_all_uop_o.frm = sel.frm;
-    issue_all_uop_o.masked = sel.masked;
-    issue_all_uop_o.uop_idx = sel.uop_idx;
-    issue_all_uop_o.uop_last = sel.last;
-    issue_all_uop_o.vd_valid = sel.vd_valid;
-    issue_all_uop_o.vd = sel_vd;
-    issue_all_uop_o.old_valid = sel.old_valid;
-    issue_all_uop_o.old_vd = sel_old;
-    issue_all_uop_o.vs1_valid = sel.vs1_valid;
-    issue_all_uop_o.vs1 = read_vs1[sel_ctx];
-    issue_all_uop_o.vs2_valid = sel.vs2_valid;
-    issue_all_uop_o.vs2 = read_vs2[sel_ctx];
-    issue_all_uop_o.vs3_valid = sel.vs3_valid;
-    issue_all_uop_o.vs3 = sel_old;
-    issue_all_uop_o.v0 = read_v0[sel_ctx];
-    issue_all_uop_o.scalar = sel.scalar;
-    issue_all_uop_o.body_start = sel.body_start;
-    issue_all_uop_o.body_end = sel.body_end;
-    issue_all_uop_o.moq = sel.moq;
+    uop_d = '0;
+    uop_d.ctx = sel_ctx;
+    uop_d.epoch = ctu_all_epoch_i[sel_ctx];
+    uop_d.rob = ctu_issue_rob_tail_i[sel_ctx];
+    uop_d.op = sel.op;
+    uop_d.fu = sel.fu;
+    uop_d.sew64 = sel.sew64;
+    uop_d.frm = sel.frm;
+    uop_d.masked = sel.masked;
+    uop_d.uop_idx = sel.uop_idx;
+    uop_d.uop_last = sel.last;
+    uop_d.vd_valid = sel.vd_valid;
+    uop_d.vd = sel_vd;
+    uop_d.old_valid = sel.old_valid;
+    uop_d.old_vd = sel_old;
+    uop_d.vs1_valid = sel.vs1_valid;
+    uop_d.vs1 = read_vs1[sel_ctx];
+    uop_d.vs2_valid = sel.vs2_valid;
+    uop_d.vs2 = read_vs2[sel_ctx];
+    uop_d.vs3_valid = sel.vs3_valid;
+    uop_d.vs3 = sel_old;
+    uop_d.v0 = read_v0[sel_ctx];
+    uop_d.scalar = sel.scalar;
+    uop_d.body_start = sel.body_start;
+    uop_d.body_end = sel.body_end;
+    uop_d.moq = sel.moq;
   end
 
-  assign issue_rs_valid_o = dispatch && sel.to_rs;
-  assign issue_lsq_valid_o = dispatch && sel.to_lsq;
-  assign issue_xlu_valid_o = dispatch && sel.to_xlu;
-  assign issue_lg_alloc_o.valid = dispatch && sel.vd_valid;
-  assign issue_lg_alloc_o.preg = sel_vd;
-
-  // Write the ROB entry
+  // Form the ROB entry
   always_comb begin
-    issue_ctu_alloc_o = '0;
-    issue_ctu_alloc_o.valid = dispatch;
-    issue_ctu_alloc_o.ctx = sel_ctx;
-    issue_ctu_alloc_o.first = sel.first;
-    issue_ctu_alloc_o.last = sel.last;
-    issue_ctu_alloc_o.tag = sel.tag;
-    issue_ctu_alloc_o.wait_lg = sel.wait_lg;
-    issue_ctu_alloc_o.wait_lsq = sel.wait_lsq;
-    issue_ctu_alloc_o.wait_xlu = sel.wait_xlu;
-    issue_ctu_alloc_o.vd_valid = sel.vd_valid;
-    issue_ctu_alloc_o.arch_vd = sel.vd;
-    issue_ctu_alloc_o.vd = sel_vd;
-    issue_ctu_alloc_o.old_vd = sel_old;
-    issue_ctu_alloc_o.store = sel.store;
-    issue_ctu_alloc_o.mem = sel.mem;
-    issue_ctu_alloc_o.trap = sel.trap;
-    issue_ctu_alloc_o.cause = sel.trap ? CauseIllegal : '0;
-    issue_ctu_alloc_o.vset = sel.vset;
-    issue_ctu_alloc_o.vtype = sel.vtype;
-    issue_ctu_alloc_o.vill = sel.vill;
-    issue_ctu_alloc_o.vl = sel.vl;
-    issue_ctu_alloc_o.has_scalar = sel.has_scalar;
-    issue_ctu_alloc_o.scalar = sel.has_scalar ? sel.scalar : '0;
-    issue_ctu_alloc_o.elem_ops = ElemOpsW'(sel.body_end - sel.body_start);
+    alloc_d = '0;
+    alloc_d.valid = 1'b1;
+    alloc_d.ctx = sel_ctx;
+    alloc_d.first = sel.first;
+    alloc_d.last = sel.last;
+    alloc_d.tag = sel.tag;
+    alloc_d.wait_lg = sel.wait_lg;
+    alloc_d.wait_lsq = sel.wait_lsq;
+    alloc_d.wait_xlu = sel.wait_xlu;
+    alloc_d.vd_valid = sel.vd_valid;
+    alloc_d.arch_vd = sel.vd;
+    alloc_d.vd = sel_vd;
+    alloc_d.old_vd = sel_old;
+    alloc_d.store = sel.store;
+    alloc_d.mem = sel.mem;
+    alloc_d.trap = sel.trap;
+    alloc_d.cause = sel.trap ? CauseIllegal : '0;
+    alloc_d.vset = sel.vset;
+    alloc_d.vtype = sel.vtype;
+    alloc_d.vill = sel.vill;
+    alloc_d.vl = sel.vl;
+    alloc_d.vstart_write = sel.vstart_write;
+    alloc_d.vstart_next = sel.vstart_next;
+    alloc_d.has_scalar = sel.has_scalar;
+    alloc_d.scalar = sel.has_scalar ? sel.scalar : '0;
   end
+
+  // Register the dispatch
+  // The receivers build their entries from these flops in the next cycle. Their ready and
+  // credit outputs count the micro-op held here, and each drops it when its context is
+  // flushed in that cycle.
+  logic stage_valid_q;
+  logic stage_rs_q;
+  logic stage_lsq_q;
+  logic stage_xlu_q;
+  logic stage_lg_q;
+  uop_t stage_uop_q;
+  rob_alloc_t stage_alloc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+      stage_rs_q <= 1'b0;
+      stage_lsq_q <= 1'b0;
+      stage_xlu_q <= 1'b0;
+      stage_lg_q <= 1'b0;
+    end else begin
+      stage_valid_q <= dispatch_live;
+      stage_rs_q <= dispatch_live && sel.to_rs;
+      stage_lsq_q <= dispatch_live && sel.to_lsq;
+      stage_xlu_q <= dispatch_live && sel.to_xlu;
+      stage_lg_q <= dispatch_live && sel.vd_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dispatch) begin
+      stage_uop_q   <= uop_d;
+      stage_alloc_q <= alloc_d;
+    end
+  end
+
+  always_comb begin
+    issue_all_uop_o = stage_uop_q;
+    issue_ctu_alloc_o = stage_alloc_q;
+    issue_ctu_alloc_o.valid = stage_valid_q;
+    issue_ctu_alloc_o.elem_ops = ElemOpsW'(stage_uop_q.body_end - stage_uop_q.body_start);
+  end
+
+  assign issue_rs_valid_o = stage_rs_q;
+  assign issue_lsq_valid_o = stage_lsq_q;
+  assign issue_xlu_valid_o = stage_xlu_q;
+  assign issue_lg_alloc_o.valid = stage_lg_q;
+  assign issue_lg_alloc_o.preg = stage_uop_q.vd;
 
   // Commit, allocate and restore
   logic [NumCtx-1:0] commit_here;
@@ -322,15 +466,18 @@ module sph_issue_rename
       shared_count_d[c] = shared_count_q[c] + SharedCntW'(|alloc_shared[c]) -
           SharedCntW'(|commit_old_shared[c]);
       shared_set = shared_set | commit_old_shared[c];
-      shared_clear = shared_clear | alloc_shared[c];
 
       // Rebuild from the committed state, this cycle's commit included
+      // A grant in the cycle of its context's flush is dropped here and at the stage, so the
+      // flush reaches only the last multiplexers and stays off the arbitration path.
       if (flush_i[c]) begin
         rat_d[c] = commit_rat_d[c];
         priv_free_d[c] = ~commit_priv_d[c];
         own_shared_d[c] = commit_shared_d[c];
         shared_count_d[c] = commit_shared_count_d[c];
         shared_set = shared_set | (own_shared_q[c] & ~commit_shared_d[c]);
+      end else begin
+        shared_clear = shared_clear | alloc_shared[c];
       end
 
       rat_en[c] = alloc_here[c] || flush_i[c];

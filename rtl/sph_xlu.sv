@@ -150,7 +150,10 @@ module sph_xlu
         (issue_all_uop_i.epoch == ctu_all_epoch_i[c]);
     assign job_pop[c] = rd_fire && (arb_grant_idx == ctx_t'(c));
     assign job_head[c] = job_q[c][job_rd_ptr_q[c]];
-    assign xlu_issue_ready_o[c] = (job_count_q[c] != JobCountW'(JobDepth));
+    // Leave room for the job on the dispatch stage
+    assign xlu_issue_ready_o[c] = (job_count_q[c] != JobCountW'(JobDepth)) &&
+        !(issue_xlu_valid_i && (issue_all_uop_i.ctx == ctx_t'(c)) &&
+          (job_count_q[c] == JobCountW'(JobDepth - 1)));
 
     // Request only when every lane group has the row
     for (genvar g = 0; g < NumLg; g++) begin : gen_lg_ready
@@ -187,6 +190,8 @@ module sph_xlu
   end
 
   // Pick a context, one row step per grant
+  logic [NumCtx-1:0][CreditW+1:0] arb_credit;
+
   sph_wdrr_arb #(
       .N      (NumCtx),
       .WeightW(WeightW),
@@ -200,6 +205,7 @@ module sph_xlu
       .cost_i       ('1),
       .weight_i     (arb_weight),
       .burst_i      (arb_burst),
+      .credit_o     (arb_credit),
       .grant_o      (arb_grant),
       .grant_valid_o(arb_grant_valid),
       .grant_idx_o  (arb_grant_idx),
@@ -354,7 +360,7 @@ module sph_xlu
 
   logic unused_inputs;
   assign unused_inputs = ^{lg_xlu_wr_ready_i, lg_xlu_cmp_i, ctu_all_flush_i, cfg_all_ctx_i,
-                           issue_all_uop_i};
+                           issue_all_uop_i, arb_credit};
 
   // Work of an older epoch held for the context
   // A flush ends the context's job at once, so no report of an older epoch leaves this unit.
