@@ -4,6 +4,7 @@ rtl/check/sph_issue_check.sv
 rtl/check/sph_ctu_check.sv
 rtl/check/sph_cfg_check.sv
 rtl/check/sph_lane_group_check.sv
+rtl/check/sph_lg_collector_check.sv
 rtl/check/sph_rs_bank_check.sv
 rtl/check/sph_lsq_check.sv
 formal/sph_wdrr_arb_props.sv

@@ -2,6 +2,7 @@
 
 module sph_lane_group
   import sph_pkg::*;
+  import sph_lg_pkg::*;
 (
     input logic   clk_i,
     input logic   rst_ni,
@@ -38,27 +39,9 @@ module sph_lane_group
     output logic         [NumCtx-1:0] lg_ctu_stale_o
 );
 
-  localparam int NumBanks = 8;
-  localparam int BankW = $clog2(NumBanks);
-  localparam int BankDepth = NumPregs * RowsPerReg / NumBanks;
-  localparam int BankAddrW = $clog2(BankDepth);
-  localparam int NumOpnds = 3;
-  localparam int OpndVs1 = 0;
-  localparam int OpndVs2 = 1;
-  localparam int OpndVs3 = 2;
-  localparam int FmaStages = 6;
   localparam int FmaLast = FmaStages - 1;
-  localparam int MidStages = 2;
   localparam int MidLast = MidStages - 1;
   localparam int HalfW = 32;
-
-  // Cycles from leaving the collector to write-back, per unit
-  localparam int WbLatAlu = 3;
-  localparam int WbLatMid = WbLatAlu + MidStages;
-  localparam int WbLatFma = WbLatAlu + FmaStages;
-
-  typedef logic [BankW-1:0] bank_t;
-  typedef logic [BankAddrW-1:0] bank_addr_t;
 
   typedef struct packed {
     vrf_wr_t wr;
@@ -74,19 +57,6 @@ module sph_lane_group
     logic last;
     preg_t vd;
   } wb_step_t;
-
-  function automatic bank_t bank_of(logic preg_odd, row_t row);
-    return {preg_odd, row};
-  endfunction
-
-  function automatic bank_addr_t addr_of(preg_t preg);
-    return bank_addr_t'(preg >> 1);
-  endfunction
-
-  function automatic logic is_live(ctx_t ctx, epoch_t epoch, logic flush_valid, ctx_t flush_ctx,
-                                   epoch_t [NumCtx-1:0] epochs);
-    return (epoch == epochs[ctx]) && !(flush_valid && (flush_ctx == ctx));
-  endfunction
 
   function automatic lg_halves_t lanes_to_halves(logic [LanesPerLg-1:0] lanes);
     lg_halves_t halves;
@@ -127,196 +97,42 @@ module sph_lane_group
       .wr_data_i(vrf_wr_data)
   );
 
-  // Arithmetic step intake
-
-  lg_op_t op_skid_q;
-  lg_op_t op_skid_d;
-  logic op_skid_en;
-  logic op_accept;
-  logic op_in_live;
-  logic op_skid_live;
-
-  lg_op_t c_q;
-  lg_op_t c_d;
-  logic c_en;
-  logic c_live;
-  logic c_go;
-  logic c_take;
-  logic [NumOpnds-1:0] c_need_q;
-  logic [NumOpnds-1:0] c_need_d;
-  logic [NumOpnds-1:0] c_fresh_q;
-  logic [NumOpnds-1:0] c_fresh_d;
-  lg_row_data_t [NumOpnds-1:0] c_opnd_q;
-  logic [NumOpnds-1:0] c_served;
-
+  // Operand collector
+  ext_wr_t e0_q;
+  lg_op_t d_q;
+  lg_row_data_t [NumOpnds-1:0] d_opnd;
+  logic [NumBanks-1:0] c_busy;
+  logic [NumBanks-1:0] c_bank_used;
+  bank_addr_t [NumBanks-1:0] c_bank_addr;
+  logic [NumCtx-1:0] c_stale;
   logic op_ready;
 
-  assign op_ready = !op_skid_q.valid;
-  assign op_accept = rs_lg_op_i.valid && op_ready;
-  assign op_in_live = is_live(
-      rs_lg_op_i.ctx, rs_lg_op_i.epoch, ctu_all_flush_i.valid, ctu_all_flush_i.ctx, ctu_all_epoch_i
-  );
-  assign op_skid_live = op_skid_q.valid && is_live(
-      op_skid_q.ctx, op_skid_q.epoch, ctu_all_flush_i.valid, ctu_all_flush_i.ctx, ctu_all_epoch_i
-  );
-
-  // Hold an accepted step while the collector is busy
-  always_comb begin
-    op_skid_d  = op_skid_q;
-    op_skid_en = 1'b0;
-    if (op_skid_q.valid && (c_take || !op_skid_live)) begin
-      op_skid_d.valid = 1'b0;
-      op_skid_en = 1'b1;
-    end
-    if (op_accept && !c_take) begin
-      op_skid_d = rs_lg_op_i;
-      op_skid_d.valid = op_in_live;
-      op_skid_en = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) op_skid_q <= '0;
-    else if (op_skid_en) op_skid_q <= op_skid_d;
-  end
-
-  // Operand collector
-
-  preg_t [NumOpnds-1:0] c_preg;
-  bank_t [NumOpnds-1:0] c_bank;
-  bank_addr_t [NumOpnds-1:0] c_addr;
-
-  assign c_preg[OpndVs1] = c_q.vs1;
-  assign c_preg[OpndVs2] = c_q.vs2;
-  assign c_preg[OpndVs3] = c_q.vs3;
-
-  for (genvar k = 0; k < NumOpnds; k++) begin : g_opnd
-    assign c_bank[k] = bank_of(c_preg[k][0], c_q.row);
-    assign c_addr[k] = addr_of(c_preg[k]);
-  end
-
-  logic [WbLatFma:1] wb_slot_q;
-  logic [WbLatFma:1] wb_slot_d;
-  logic [WbLatFma:1] c_slot;
-
-  assign c_live = c_q.valid && is_live(
-      c_q.ctx, c_q.epoch, ctu_all_flush_i.valid, ctu_all_flush_i.ctx, ctu_all_epoch_i
+  sph_lg_collector u_collector (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_valid_i(ctu_all_flush_i.valid),
+      .flush_ctx_i  (ctu_all_flush_i.ctx),
+      .epochs_i     (ctu_all_epoch_i),
+      .step_i       (rs_lg_op_i),
+      .step_ready_o (op_ready),
+      .bank_busy_i  (c_busy),
+      .hold_valid_i (e0_q.wr.valid),
+      .hold_preg_i  (e0_q.wr.preg),
+      .hold_row_i   (e0_q.wr.row),
+      .rd_en_o      (c_bank_used),
+      .rd_addr_o    (c_bank_addr),
+      .rd_data_i    (vrf_rd_data),
+      .step_o       (d_q),
+      .opnd_o       (d_opnd),
+      .stale_o      (c_stale)
   );
 
-  // Claim the write-back cycle of the step's unit. A step waits here while
-  // another unit holds that cycle, because the VRF takes one arithmetic row
-  // per cycle.
-  always_comb begin
-    c_slot = '0;
-    case (c_q.fu)
-      FuFma: c_slot[WbLatFma] = 1'b1;
-      FuMul, FuFmisc: c_slot[WbLatMid] = 1'b1;
-      default: c_slot[WbLatAlu] = 1'b1;
-    endcase
-  end
-
-  assign c_go = c_live && ((c_need_q & ~c_served) == '0) && ((c_slot & wb_slot_q) == '0);
-  assign wb_slot_d = {1'b0, wb_slot_q[WbLatFma:2]} |
-      ({1'b0, c_slot[WbLatFma:2]} & {WbLatFma{c_go}});
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) wb_slot_q <= '0;
-    else wb_slot_q <= wb_slot_d;
-  end
-
-  assign c_take = !c_q.valid || !c_live || c_go;
-
-  // Load the next step or keep collecting
-  always_comb begin
-    c_d = c_q;
-    c_need_d = c_need_q & ~c_served;
-    c_fresh_d = c_served;
-    c_en = 1'b0;
-    if (c_take) begin
-      c_en = 1'b1;
-      c_fresh_d = '0;
-      if (op_skid_live) begin
-        c_d = op_skid_q;
-      end else if (op_accept) begin
-        c_d = rs_lg_op_i;
-        c_d.valid = op_in_live;
-      end else begin
-        c_d.valid = 1'b0;
-      end
-      c_need_d[OpndVs1] = c_d.rd_vs1;
-      c_need_d[OpndVs2] = c_d.rd_vs2;
-      c_need_d[OpndVs3] = c_d.rd_vs3;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      c_q <= '0;
-      c_need_q <= '0;
-      c_fresh_q <= '0;
-    end else begin
-      if (c_en) c_q <= c_d;
-      c_need_q  <= c_need_d;
-      c_fresh_q <= c_fresh_d;
-    end
-  end
-
-  // Capture operands that return while the step waits
-  for (genvar k = 0; k < NumOpnds; k++) begin : g_capture
-    always_ff @(posedge clk_i) begin
-      if (c_fresh_q[k]) c_opnd_q[k] <= vrf_rd_data[c_bank[k]];
-    end
-  end
-
-  // Read data stage
-
-  lg_op_t d_q;
-  lg_op_t d_d;
-  logic [NumOpnds-1:0] d_fresh_q;
-  lg_row_data_t [NumOpnds-1:0] d_opnd_q;
-  lg_row_data_t [NumOpnds-1:0] d_opnd_d;
-  bank_t [NumOpnds-1:0] d_bank;
-
-  always_comb begin
-    d_d = c_q;
-    d_d.valid = c_go;
-  end
-
-  for (genvar k = 0; k < NumOpnds; k++) begin : g_d_opnd
-    assign d_opnd_d[k] = c_fresh_q[k] ? vrf_rd_data[c_bank[k]] : c_opnd_q[k];
-
-    always_ff @(posedge clk_i) begin
-      if (c_go) d_opnd_q[k] <= d_opnd_d[k];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      d_q <= '0;
-      d_fresh_q <= '0;
-    end else begin
-      d_q <= d_d;
-      if (c_go) d_fresh_q <= c_served;
-    end
-  end
-
-  assign d_bank[OpndVs1] = bank_of(d_q.vs1[0], d_q.row);
-  assign d_bank[OpndVs2] = bank_of(d_q.vs2[0], d_q.row);
-  assign d_bank[OpndVs3] = bank_of(d_q.vs3[0], d_q.row);
-
-  // Assemble operands, replacing vs1 by the scalar for .vx, .vi and .vf forms
-  lg_row_data_t [NumOpnds-1:0] d_opnd;
+  // Replace vs1 by the scalar for .vx, .vi and .vf forms
   lg_row_data_t d_scalar;
   logic d_live;
 
-  for (genvar k = 0; k < NumOpnds; k++) begin : g_d_sel
-    assign d_opnd[k] = d_fresh_q[k] ? vrf_rd_data[d_bank[k]] : d_opnd_q[k];
-  end
-
   assign d_scalar = d_q.sew64 ? {LanesPerLg{d_q.scalar}} : {LgHalves{d_q.scalar[HalfW-1:0]}};
-  assign d_live = d_q.valid && is_live(
-      d_q.ctx, d_q.epoch, ctu_all_flush_i.valid, ctu_all_flush_i.ctx, ctu_all_epoch_i
-  );
+  assign d_live   = d_q.valid;
 
   // Execute
 
@@ -584,7 +400,7 @@ module sph_lane_group
   assign wb_live = wb_q.valid && is_live(
       wb_q.ctx, wb_q.epoch, ctu_all_flush_i.valid, ctu_all_flush_i.ctx, ctu_all_epoch_i
   );
-  assign wb_bank = bank_of(wb_q.vd[0], wb_q.row);
+  assign wb_bank = bank_of(wb_q.vd, wb_q.row);
 
   // Next cycle's arithmetic write, for the read-modify-write reservation
   logic  arith_next_valid;
@@ -593,13 +409,13 @@ module sph_lane_group
   always_comb begin
     if (x_q.valid && x_alu) begin
       arith_next_valid = 1'b1;
-      arith_next_bank  = bank_of(x_q.vd[0], x_q.row);
+      arith_next_bank  = bank_of(x_q.vd, x_q.row);
     end else if (mid_q[MidLast].valid) begin
       arith_next_valid = 1'b1;
-      arith_next_bank  = bank_of(mid_q[MidLast].vd[0], mid_q[MidLast].row);
+      arith_next_bank  = bank_of(mid_q[MidLast].vd, mid_q[MidLast].row);
     end else begin
       arith_next_valid = fma_q[FmaLast].valid;
-      arith_next_bank  = bank_of(fma_q[FmaLast].vd[0], fma_q[FmaLast].row);
+      arith_next_bank  = bank_of(fma_q[FmaLast].vd, fma_q[FmaLast].row);
     end
   end
 
@@ -635,7 +451,6 @@ module sph_lane_group
 
   // Load and cross-lane writes
 
-  ext_wr_t e0_q;
   ext_wr_t e0_d;
   ext_wr_t e1_q;
   ext_wr_t e1_d;
@@ -661,8 +476,8 @@ module sph_lane_group
   assign e1_live = e1_q.wr.valid && is_live(
       e1_q.wr.ctx, e1_q.wr.epoch, ctu_all_flush_i.valid, ctu_all_flush_i.ctx, ctu_all_epoch_i
   );
-  assign e0_bank = bank_of(e0_q.wr.preg[0], e0_q.wr.row);
-  assign e1_bank = bank_of(e1_q.wr.preg[0], e1_q.wr.row);
+  assign e0_bank = bank_of(e0_q.wr.preg, e0_q.wr.row);
+  assign e1_bank = bank_of(e1_q.wr.preg, e1_q.wr.row);
 
   for (genvar l = 0; l < LanesPerLg; l++) begin : g_ext_lane
     assign e0_lanes[l] = e0_q.wr.half_en[2*l] || e0_q.wr.half_en[2*l+1];
@@ -743,7 +558,7 @@ module sph_lane_group
   logic xr_ready;
 
   assign xr_ready = e0_free;
-  assign xr_bank = bank_of(xr_q.preg[0], xr_q.row);
+  assign xr_bank = bank_of(xr_q.preg, xr_q.row);
   assign xr_busy_e0 = xr_q.valid && (xr_bank == e0_bank);
 
   always_comb begin
@@ -810,7 +625,7 @@ module sph_lane_group
       t_q.ctx, t_q.epoch, ctu_all_flush_i.valid, ctu_all_flush_i.ctx, ctu_all_epoch_i
   );
   assign t_take = !t_q.valid || !t_live || t_go;
-  assign t_bank = bank_of(t_q.src[0], t_q.row);
+  assign t_bank = bank_of(t_q.src, t_q.row);
 
   always_comb begin
     xf_skid_d  = xf_skid_q;
@@ -853,7 +668,7 @@ module sph_lane_group
     xfer_d.kind = t2_q.kind;
     xfer_d.row = t2_q.row;
     xfer_d.last = t2_q.last;
-    xfer_d.data = vrf_rd_data[bank_of(t2_q.src[0], t2_q.row)];
+    xfer_d.data = vrf_rd_data[bank_of(t2_q.src, t2_q.row)];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -882,20 +697,11 @@ module sph_lane_group
   // transfer row, which take turns after a conflict. A read of a word that a
   // pending load write still holds waits for the write.
   logic [NumBanks-1:0] base_busy;
-  logic [NumBanks-1:0] c_busy;
-  logic [NumBanks-1:0] c_bank_used;
-  bank_addr_t [NumBanks-1:0] c_bank_addr;
-  logic [NumOpnds-1:0] c_req;
   logic t_req;
   logic t_first_q;
   logic t_first_d;
   logic t_pri_go;
   logic e0_holds_t;
-
-  function automatic logic e0_holds(logic e0_valid, preg_t e0_preg, row_t e0_row, preg_t preg,
-                                    row_t row);
-    return e0_valid && (e0_preg == preg) && (e0_row == row);
-  endfunction
 
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
@@ -904,38 +710,13 @@ module sph_lane_group
     end
   end
 
-  for (genvar k = 0; k < NumOpnds; k++) begin : g_req
-    assign c_req[k] = c_live && c_need_q[k] && !e0_holds(
-        e0_q.wr.valid, e0_q.wr.preg, e0_q.wr.row, c_preg[k], c_q.row
-    );
-  end
-
-  assign e0_holds_t = e0_holds(e0_q.wr.valid, e0_q.wr.preg, e0_q.wr.row, t_q.src, t_q.row);
+  assign e0_holds_t = e0_q.wr.valid && (e0_q.wr.preg == t_q.src) && (e0_q.wr.row == t_q.row);
   assign t_req = t_live && !e0_holds_t;
   assign t_pri_go = t_req && !base_busy[t_bank];
 
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
       c_busy[b] = base_busy[b] || (t_first_q && t_pri_go && (t_bank == bank_t'(b)));
-    end
-  end
-
-  // Grant each operand whose bank is free, sharing a read between operands of one word
-  always_comb begin
-    c_served = '0;
-    c_bank_used = '0;
-    c_bank_addr = '0;
-    for (int k = 0; k < NumOpnds; k++) begin
-      logic blocked;
-      blocked = c_busy[c_bank[k]];
-      for (int j = 0; j < k; j++) begin
-        if (c_req[j] && (c_bank[j] == c_bank[k]) && (c_addr[j] != c_addr[k])) blocked = 1'b1;
-      end
-      if (c_req[k] && !blocked) begin
-        c_served[k] = 1'b1;
-        c_bank_used[c_bank[k]] = 1'b1;
-        c_bank_addr[c_bank[k]] = c_addr[k];
-      end
     end
   end
 
@@ -1030,11 +811,25 @@ module sph_lane_group
 
   logic unused_inputs;
 
-  assign unused_inputs  = ^ctu_all_flush_i;
+  assign unused_inputs = ^ctu_all_flush_i;
 
-  // Work of an older epoch held for the context
-  // Every stage compares its epoch with the context's current one and drops a mismatch, so no
-  // write or report of a flushed row leaves the pipeline.
-  assign lg_ctu_stale_o = '0;
+  // Raise stale while any stage holds a row of an older epoch
+  always_comb begin
+    lg_ctu_stale_o = c_stale;
+    lg_ctu_stale_o |= stale_of(x_q.valid, x_q.ctx, x_q.epoch, ctu_all_epoch_i);
+    for (int s = 0; s < MidStages; s++) begin
+      lg_ctu_stale_o |= stale_of(mid_q[s].valid, mid_q[s].ctx, mid_q[s].epoch, ctu_all_epoch_i);
+    end
+    for (int s = 0; s < FmaStages; s++) begin
+      lg_ctu_stale_o |= stale_of(fma_q[s].valid, fma_q[s].ctx, fma_q[s].epoch, ctu_all_epoch_i);
+    end
+    lg_ctu_stale_o |= stale_of(wb_q.valid, wb_q.ctx, wb_q.epoch, ctu_all_epoch_i);
+    lg_ctu_stale_o |= stale_of(e0_q.wr.valid, e0_q.wr.ctx, e0_q.wr.epoch, ctu_all_epoch_i);
+    lg_ctu_stale_o |= stale_of(e1_q.wr.valid, e1_q.wr.ctx, e1_q.wr.epoch, ctu_all_epoch_i);
+    lg_ctu_stale_o |= stale_of(xf_skid_q.valid, xf_skid_q.ctx, xf_skid_q.epoch, ctu_all_epoch_i);
+    lg_ctu_stale_o |= stale_of(t_q.valid, t_q.ctx, t_q.epoch, ctu_all_epoch_i);
+    lg_ctu_stale_o |= stale_of(t2_q.valid, t2_q.ctx, t2_q.epoch, ctu_all_epoch_i);
+    lg_ctu_stale_o |= stale_of(xfer_q.valid, xfer_q.ctx, xfer_q.epoch, ctu_all_epoch_i);
+  end
 
 endmodule

@@ -12,6 +12,7 @@ rtl/sph_rs_select.sv
 rtl/sph_rs_quota.sv
 rtl/sph_rs_bank.sv
 rtl/sph_ram_1r1w.sv
+rtl/sph_lg_pkg.sv
 rtl/sph_lg_fma.sv
 rtl/sph_lg_fpu.sv
 rtl/sph_lg_fmisc_to_int.sv
@@ -21,6 +22,7 @@ rtl/sph_lg_fmisc.sv
 rtl/sph_lg_mul.sv
 rtl/sph_lg_alu.sv
 rtl/sph_lg_vrf.sv
+rtl/sph_lg_collector.sv
 rtl/sph_lg_scoreboard.sv
 rtl/sph_lane_group.sv
 rtl/sph_xlu.sv

@@ -17,9 +17,6 @@ module sph_lane_group_check
     input logic xlu_rd_valid,
     input logic lg_xlu_rdata_valid_o,
 
-    input logic         op_skid_valid,
-    input logic         c_live,
-    input logic         c_go,
     input logic         d_valid,
     input logic         d_live,
     input logic         x_valid,
@@ -53,7 +50,6 @@ module sph_lane_group_check
   localparam int XluReadLatency = 3;
   localparam int MidStages = 2;
   localparam int FmaStages = 6;
-  localparam int MaxCollectCycles = 64;
   localparam int NumEpochs = 1 << EpochW;
 
   // Readies stay low in reset. The check samples the reset on the clock,
@@ -62,9 +58,6 @@ module sph_lane_group_check
   assert property (@(posedge clk_i) !rst_ni |-> !lg_rs_op_ready_o && !lg_rs_xfer_ready_o &&
                    !lg_lsq_wr_ready_o && !lg_xlu_rd_ready_o && !lg_xlu_wr_ready_o);
   /* verilator lint_on SYNCASYNCNET */
-
-  // Hold new steps while the intake buffer is full
-  assert property (@(posedge clk_i) disable iff (!rst_ni) op_skid_valid |-> !lg_rs_op_ready_o);
 
   // Return cross-lane reads after a fixed latency
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -92,7 +85,6 @@ module sph_lane_group_check
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid |-> wb_live);
 
   // Move every live row on to write-back
-  assert property (@(posedge clk_i) disable iff (!rst_ni) c_go |=> d_valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni) d_live |=> x_valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni) x_live && x_alu |=> wb_valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni) mid_last_live |=> wb_valid);
@@ -108,20 +100,6 @@ module sph_lane_group_check
 
   // Write back only in a cycle that the collector claimed
   assert property (@(posedge clk_i) disable iff (!rst_ni) wb_valid |-> $past(wb_slot_next));
-
-  // Bound the time a live step waits in the collector
-  logic [$clog2(MaxCollectCycles+1)-1:0] collect_wait_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) collect_wait_q <= '0;
-    else if (!c_live || c_go) collect_wait_q <= '0;
-    else if (collect_wait_q != MaxCollectCycles[$bits(collect_wait_q)-1:0])
-      collect_wait_q <= collect_wait_q + 1'b1;
-  end
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) collect_wait_q != MaxCollectCycles[$bits(
-      collect_wait_q
-  )-1:0]);
 
   // Track epochs that a flush has retired
   logic [NumCtx-1:0][NumEpochs-1:0] retired_q;
@@ -161,9 +139,6 @@ bind sph_lane_group sph_lane_group_check u_lane_group_check (
     .lg_xlu_wr_ready_o   (lg_xlu_wr_ready_o),
     .xlu_rd_valid        (xlu_lg_rd_i.valid),
     .lg_xlu_rdata_valid_o(lg_xlu_rdata_valid_o),
-    .op_skid_valid       (op_skid_q.valid),
-    .c_live              (c_live),
-    .c_go                (c_go),
     .d_valid             (d_q.valid),
     .d_live              (d_live),
     .x_valid             (x_q.valid),
@@ -175,7 +150,7 @@ bind sph_lane_group sph_lane_group_check u_lane_group_check (
     .mid_last_live       (mid_last_live),
     .fma_last_valid      (fma_q[5].valid),
     .fma_last_live       (fma_last_live),
-    .wb_slot_next        (wb_slot_q[1]),
+    .wb_slot_next        (u_collector.wb_slot_q[1]),
     .wb_valid            (wb_q.valid),
     .wb_live             (wb_live),
     .wb_ctx              (wb_q.ctx),
