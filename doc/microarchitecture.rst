@@ -203,7 +203,7 @@ every row-ready bit of the new ``vd`` in every lane group.
      - yes (``OpMaskDist`` job)
      - every lane group
    * - load
-     - yes (copy rows)
+     - yes (load rows)
      - yes
      - when masked
      - every lane group and the LSQ
@@ -253,7 +253,7 @@ Each lane group holds a scoreboard of one ready bit per physical register and
 row, output on ``lg_all_ready``. ``issue_lg_alloc`` clears the four bits of a
 new destination. A ``row_evt_t`` on ``lg_rs_evt`` sets one bit in the cycle
 after it is shown. Events are raised only by the lane group: when an
-arithmetic row, a load's copy row or an XLU write lands in the VRF. A lane
+arithmetic row, a load row or an XLU write lands in the VRF. A lane
 group's events and scoreboard cover its own slice only.
 
 An RS bank takes every micro-op dispatched with ``issue_rs_valid``. At
@@ -263,26 +263,35 @@ each when exactly the rows it reads are ready:
 
 * arithmetic: row ``r`` of every valid source, and the mask bits, once
   delivered on ``xlu_all_mask`` for a masked micro-op;
-* load copy row ``r``: the LSQ's ``row_post_t`` for row ``r`` and row ``r``
-  of ``old_vd`` when ``old_valid``;
+* load row ``r``: the LSQ's ``row_post_t`` for row ``r`` and, only when
+  the post did not deliver every half, row ``r`` of ``old_vd``;
 * store transfer row ``r``: row ``r`` of ``vs3``.
 
-Each cycle a bank offers one arithmetic step on ``rs_lg_op`` (``lg_op_t``)
-and one transfer step on ``rs_lg_xfer`` (``lg_xfer_t``). A step moves when
-the lane group's ready is high. A load copy row is an arithmetic step with
-``op = OpCopy``, ``vs2`` equal to the new ``vd`` and ``vs3`` the old one.
+Each cycle a bank offers one arithmetic step on ``rs_lg_op`` (``lg_op_t``),
+one transfer step on ``rs_lg_xfer`` (``lg_xfer_t``) and one load row on
+``rs_lg_load`` (``lg_op_t`` with ``op = OpCopy``). Each path has its own
+select, so a load row never takes the arithmetic slot. A step moves when the
+lane group's ready for its path is high.
 
 ``lg_op_t.active`` says which halves take the result. Every other half takes
 ``vs3`` (the old destination), so the lane group always writes whole words:
 ``out[h] = active[h] ? result[h] : vs3[h]``. ``rd_vs3`` is set whenever
-``active`` is not all ones. For ``OpCopy`` the result is ``vs2`` and
-``active`` is the set of halves the LSQ delivered. The bank computes
-``active`` from the body range, the mask bits and, for copy rows, the
-delivered set.
+``active`` is not all ones. The bank computes ``active`` from the body range
+and the mask bits, and for a load row it is the set of halves the LSQ
+delivered.
+
+A load row with every half delivered reads nothing. The lane group raises
+its row event once no accepted load write of that row is still pending. A
+load row with ``rd_vs3`` set reads row ``r`` of the new ``vd`` and of
+``old_vd`` through bank ports that the collector does not hold, and writes
+the merged row back whole before it raises the event. Tail, prestart and
+masked-off elements therefore always keep the old destination's values,
+also under the agnostic policies.
 
 A row step with ``last`` set is the micro-op's fourth row in that lane
 group. When its write lands, the lane group reports ``lg_ctu_done`` with the
-FP flags accrued over the micro-op's four rows. Transfer rows report nothing
+FP flags accrued over the micro-op's four rows. The last load row reports
+with no flags in the first cycle without an arithmetic report. Transfer rows report nothing
 to the CTU.
 
 Transfers and loads
@@ -406,8 +415,51 @@ These rules hold for parts that are not built yet:
   into private registers and return the shared ones, also while the context
   is idle.
 
-Lane group latencies
---------------------
+Lane group
+----------
+
+Each lane group keeps its slice of the VRF in eight banks per lane, each a
+one-read one-write RAM of ``NumPregs x 4 / 8`` words. Row ``r`` of physical
+register ``p`` sits in bank ``{p[0], r}`` at word ``p / 2``. The three
+sources of a step therefore fall into at most two banks, and consecutive
+rows of a micro-op use disjoint banks.
+
+The operand collector holds up to four arithmetic steps in arrival order.
+Every cycle the eight read ports are granted in this order: cross-lane
+reads, the read of a half-word load write, the reads of a partial load row,
+then the collector's slots oldest first and the store transfer row, which
+goes ahead of the collector in the cycle after it lost a bank to it.
+Operands of one slot that name the same register share a read. Only the
+oldest slot may leave, once all its operands are read and the write-back
+cycle of its unit is free, and each unit's write-back cycle is reserved as
+it leaves. A three-source FMA step needs two cycles of one bank, but the
+next step uses other banks, so back-to-back FMA rows leave at one row per
+cycle while a store transfer reads and a load writes the same slice.
+
+.. list-table:: Lane group rates per lane and cycle
+   :header-rows: 1
+
+   * - Port
+     - Capacity
+     - Used by the throughput loop
+   * - Bank reads
+     - 8
+     - 3 FMA sources and 1 store row
+   * - Bank writes
+     - 8
+     - 1 FMA result and 1 load row
+
+The FMA pipe is six stages deep from its input register. The operation is
+mapped onto ``a x b + c`` in the read data stage, so the first stage holds
+only the 16 x 16 partial products and the exponent difference. The sum is
+added in slices of 56 bits (40 at FP32) with carry-in 0 and 1, which keeps
+each stage to one carry chain.
+
+Every stage, slot and intake register carries its step's context and
+epoch. A flush drops the flushed context's steps only, and the lane group
+raises ``lg_ctu_stale[ctx]`` while any register still holds a step of an
+older epoch.
 
 ``LatAlu``, ``LatMul``, ``LatFma`` and ``LatFmisc`` in ``sph_pkg`` are the
-nominal cycles from a step's acceptance to its VRF write.
+nominal cycles from a step's acceptance to its VRF write, with no bank
+conflict.

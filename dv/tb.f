@@ -8,5 +8,6 @@ dv/tests/sph_tests_iso_pkg.sv
 dv/tests/sph_tests_gather_pkg.sv
 dv/tests/sph_tests_scatter_pkg.sv
 dv/tests/sph_tests_lanes_pkg.sv
+dv/tests/sph_lane_rate_probe.sv
 dv/tests/sph_tests_dispatch_pkg.sv
 dv/tb/sph_tb.sv

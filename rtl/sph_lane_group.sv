@@ -17,6 +17,8 @@ module sph_lane_group
     output logic     lg_rs_op_ready_o,
     input  lg_xfer_t rs_lg_xfer_i,
     output logic     lg_rs_xfer_ready_o,
+    input  lg_op_t   rs_lg_load_i,
+    output logic     lg_rs_load_ready_o,
 
     // Row readiness and completion
     output row_evt_t [         1:0]                 lg_rs_evt_o,
@@ -99,6 +101,9 @@ module sph_lane_group
 
   // Operand collector
   ext_wr_t e0_q;
+  logic ld_wr_want;
+  bank_t ld_wr_bank;
+  lg_row_data_t ld_wr_data;
   lg_op_t d_q;
   lg_row_data_t [NumOpnds-1:0] d_opnd;
   logic [NumBanks-1:0] c_busy;
@@ -141,6 +146,8 @@ module sph_lane_group
   lg_row_data_t x_op1_q;
   lg_row_data_t x_vs2_q;
   lg_row_data_t x_vs3_q;
+  fma_in_t x_fma_q;
+  fma_in_t d_fma;
   logic x_live;
   logic x_alu;
 
@@ -160,6 +167,15 @@ module sph_lane_group
       x_vs2_q <= d_opnd[OpndVs2];
       x_vs3_q <= d_opnd[OpndVs3];
     end
+  end
+
+  // Map FP operations onto the FMA ahead of its first stage
+  assign d_fma = fma_map(
+      d_q.op, d_q.sew64, d_q.rd_vs1 ? d_opnd[OpndVs1] : d_scalar, d_opnd[OpndVs2], d_opnd[OpndVs3]
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (d_live && (d_q.fu == FuFma)) x_fma_q <= d_fma;
   end
 
   assign x_live = x_q.valid && is_live(
@@ -282,13 +298,10 @@ module sph_lane_group
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .in_valid_i(fma_start),
-      .op_i      (x_q.op),
       .sew64_i   (x_q.sew64),
       .rm_i      (x_q.frm),
       .active_i  (x_q.active),
-      .op1_i     (x_op1_q),
-      .vs2_i     (x_vs2_q),
-      .vs3_i     (x_vs3_q),
+      .fma_i     (x_fma_q),
       .result_o  (fma_result),
       .flags_o   (fma_flags)
   );
@@ -439,12 +452,29 @@ module sph_lane_group
     end
   end
 
+  // Report a load's last row in a cycle without an arithmetic report
+  lg_done_t load_done_q;
+  lg_done_t load_done_d;
+  logic load_done_send;
+
+  assign load_done_send = load_done_q.valid && !(wb_live && wb_q.last);
+
   always_comb begin
     done.valid = wb_live && wb_q.last;
     done.ctx = wb_q.ctx;
     done.epoch = wb_q.epoch;
     done.rob = wb_q.rob;
     done.fflags = acc_flags_d;
+    if (load_done_send) begin
+      done = load_done_q;
+      done.valid = is_live(
+        load_done_q.ctx,
+        load_done_q.epoch,
+        ctu_all_flush_i.valid,
+        ctu_all_flush_i.ctx,
+        ctu_all_epoch_i
+      );
+    end
   end
 
   assign lg_ctu_done_o = done;
@@ -490,6 +520,7 @@ module sph_lane_group
   // The read claims next cycle's write port of the bank, so it waits while
   // an arithmetic result is about to be written there.
   assign e0_wr_go = e0_live && !e0_partial && !(wb_live && (wb_bank == e0_bank)) &&
+      !(ld_wr_want && (ld_wr_bank == e0_bank)) &&
       !(e1_live && (e1_bank == e0_bank)) && !(e1_live && e1_q.xlu && e0_q.xlu);
   assign e0_rd_go = e0_live && e0_partial && !xr_busy_e0 &&
       !(arith_next_valid && (arith_next_bank == e0_bank));
@@ -691,12 +722,160 @@ module sph_lane_group
                                                   ctu_all_flush_i.ctx, ctu_all_epoch_i);
   end
 
+  // Load rows
+
+  localparam int LdOld = 0;
+  localparam int LdNew = 1;
+
+  lg_op_t ld_skid_q;
+  lg_op_t ld_skid_d;
+  logic ld_skid_en;
+  logic ld_ready;
+  logic ld_accept;
+  logic ld_in_live;
+  logic ld_skid_live;
+  lg_op_t ld_q;
+  lg_op_t ld_d;
+  logic ld_live;
+  logic ld_take;
+  logic ld_finish;
+  logic ld_held;
+  logic [1:0] ld_need_q;
+  logic [1:0] ld_need_d;
+  logic [1:0] ld_fresh_q;
+  logic [1:0] ld_served;
+  bank_t [1:0] ld_rd_bank;
+  lg_row_data_t [1:0] ld_data_q;
+  logic [NumBanks-1:0] ld_busy;
+  logic [NumBanks-1:0] base_busy;
+  logic ld_evt_free;
+  logic ld_done_free;
+
+  assign ld_ready = !ld_skid_q.valid;
+  assign ld_accept = rs_lg_load_i.valid && ld_ready;
+  assign ld_in_live = is_live(
+      rs_lg_load_i.ctx,
+      rs_lg_load_i.epoch,
+      ctu_all_flush_i.valid,
+      ctu_all_flush_i.ctx,
+      ctu_all_epoch_i
+  );
+  assign ld_skid_live = ld_skid_q.valid && is_live(
+      ld_skid_q.ctx, ld_skid_q.epoch, ctu_all_flush_i.valid, ctu_all_flush_i.ctx, ctu_all_epoch_i
+  );
+  assign ld_live = ld_q.valid && is_live(
+      ld_q.ctx, ld_q.epoch, ctu_all_flush_i.valid, ctu_all_flush_i.ctx, ctu_all_epoch_i
+  );
+  assign ld_take = !ld_q.valid || !ld_live || ld_finish;
+
+  // Hold a load row while the row it finishes is busy
+  always_comb begin
+    ld_skid_d  = ld_skid_q;
+    ld_skid_en = 1'b0;
+    if (ld_skid_q.valid && (ld_take || !ld_skid_live)) begin
+      ld_skid_d.valid = 1'b0;
+      ld_skid_en = 1'b1;
+    end
+    if (ld_accept && !ld_take) begin
+      ld_skid_d = rs_lg_load_i;
+      ld_skid_d.valid = ld_in_live;
+      ld_skid_en = 1'b1;
+    end
+  end
+
+  always_comb begin
+    ld_d = ld_q;
+    ld_need_d = ld_need_q & ~ld_served;
+    if (ld_take) begin
+      if (ld_skid_live) begin
+        ld_d = ld_skid_q;
+      end else if (ld_accept) begin
+        ld_d = rs_lg_load_i;
+        ld_d.valid = ld_in_live;
+      end else begin
+        ld_d.valid = 1'b0;
+      end
+      ld_need_d = {2{ld_d.rd_vs3}};
+    end
+  end
+
+  // Wait for a load write of the row that is still in the intake register
+  assign ld_held = e0_q.wr.valid && (e0_q.wr.preg == ld_q.vd) && (e0_q.wr.row == ld_q.row);
+
+  // Read the old and the new row of a partial row ahead of the collector
+  assign ld_rd_bank[LdOld] = bank_of(ld_q.vs3, ld_q.row);
+  assign ld_rd_bank[LdNew] = bank_of(ld_q.vd, ld_q.row);
+  assign ld_served[LdOld] = ld_live && ld_need_q[LdOld] && !base_busy[ld_rd_bank[LdOld]];
+  assign ld_served[LdNew] = ld_live && ld_need_q[LdNew] && !ld_held &&
+      !base_busy[ld_rd_bank[LdNew]] &&
+      !(ld_served[LdOld] && (ld_rd_bank[LdOld] == ld_rd_bank[LdNew]));
+
+  always_comb begin
+    ld_busy = '0;
+    for (int k = 0; k < 2; k++) begin
+      if (ld_served[k]) ld_busy[ld_rd_bank[k]] = 1'b1;
+    end
+  end
+
+  for (genvar k = 0; k < 2; k++) begin : g_ld_capture
+    always_ff @(posedge clk_i) begin
+      if (ld_fresh_q[k]) ld_data_q[k] <= vrf_rd_data[ld_rd_bank[k]];
+    end
+  end
+
+  // Write the merged row when both reads are in, ahead of load writes
+  assign ld_wr_bank = bank_of(ld_q.vd, ld_q.row);
+  assign ld_wr_want = ld_live && ld_q.rd_vs3 && (ld_need_q == '0) && (ld_fresh_q == '0) &&
+      !(wb_live && (wb_bank == ld_wr_bank)) && !(e1_live && (e1_bank == ld_wr_bank));
+  assign ld_wr_data = merge_halves(ld_q.active, ld_data_q[LdNew], ld_data_q[LdOld]);
+
+  // Finish with the row event and, for the last row, the report
+  assign ld_evt_free = !(e1_live && e1_q.xlu) && !(e0_wr_go && e0_q.xlu);
+  assign ld_done_free = !ld_q.last || !load_done_q.valid || load_done_send;
+  assign ld_finish = ld_evt_free && ld_done_free &&
+      (ld_q.rd_vs3 ? ld_wr_want : (ld_live && !ld_held));
+
+  always_comb begin
+    load_done_d = load_done_q;
+    if (load_done_send || !is_live(
+            load_done_q.ctx,
+            load_done_q.epoch,
+            ctu_all_flush_i.valid,
+            ctu_all_flush_i.ctx,
+            ctu_all_epoch_i
+        )) begin
+      load_done_d.valid = 1'b0;
+    end
+    if (ld_finish && ld_q.last) begin
+      load_done_d.valid = 1'b1;
+      load_done_d.ctx = ld_q.ctx;
+      load_done_d.epoch = ld_q.epoch;
+      load_done_d.rob = ld_q.rob;
+      load_done_d.fflags = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ld_skid_q <= '0;
+      ld_q <= '0;
+      ld_need_q <= '0;
+      ld_fresh_q <= '0;
+      load_done_q <= '0;
+    end else begin
+      if (ld_skid_en) ld_skid_q <= ld_skid_d;
+      if (ld_take) ld_q <= ld_d;
+      ld_need_q   <= ld_need_d;
+      ld_fresh_q  <= ld_served;
+      load_done_q <= load_done_d;
+    end
+  end
+
   // Bank read arbitration
 
   // Priority is cross-lane read, read-modify-write, then the collector and the
   // transfer row, which take turns after a conflict. A read of a word that a
   // pending load write still holds waits for the write.
-  logic [NumBanks-1:0] base_busy;
   logic t_req;
   logic t_first_q;
   logic t_first_d;
@@ -712,11 +891,11 @@ module sph_lane_group
 
   assign e0_holds_t = e0_q.wr.valid && (e0_q.wr.preg == t_q.src) && (e0_q.wr.row == t_q.row);
   assign t_req = t_live && !e0_holds_t;
-  assign t_pri_go = t_req && !base_busy[t_bank];
+  assign t_pri_go = t_req && !base_busy[t_bank] && !ld_busy[t_bank];
 
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
-      c_busy[b] = base_busy[b] || (t_first_q && t_pri_go && (t_bank == bank_t'(b)));
+      c_busy[b] = base_busy[b] || ld_busy[b] || (t_first_q && t_pri_go && (t_bank == bank_t'(b)));
     end
   end
 
@@ -739,6 +918,10 @@ module sph_lane_group
       end else if (e0_rd_go && (e0_bank == bank_t'(b))) begin
         vrf_rd_en[b]   = 1'b1;
         vrf_rd_addr[b] = addr_of(e0_q.wr.preg);
+      end else if (ld_busy[b]) begin
+        vrf_rd_en[b] = 1'b1;
+        vrf_rd_addr[b] = (ld_served[LdOld] && (ld_rd_bank[LdOld] == bank_t'(b))) ?
+            addr_of(ld_q.vs3) : addr_of(ld_q.vd);
       end else if (c_bank_used[b]) begin
         vrf_rd_en[b] = 1'b1;
       end else if (t_go && (t_bank == bank_t'(b))) begin
@@ -760,6 +943,10 @@ module sph_lane_group
         vrf_wr_en[b]   = e1_lanes;
         vrf_wr_addr[b] = addr_of(e1_q.wr.preg);
         vrf_wr_data[b] = e1_data;
+      end else if (ld_finish && ld_q.rd_vs3 && (ld_wr_bank == bank_t'(b))) begin
+        vrf_wr_en[b]   = '1;
+        vrf_wr_addr[b] = addr_of(ld_q.vd);
+        vrf_wr_data[b] = ld_wr_data;
       end else if (e0_wr_go && (e0_bank == bank_t'(b))) begin
         vrf_wr_en[b]   = e0_lanes;
         vrf_wr_addr[b] = addr_of(e0_q.wr.preg);
@@ -785,6 +972,10 @@ module sph_lane_group
       evt[1].row   = e1_q.wr.row;
     end else if (e0_wr_go && e0_q.xlu) begin
       evt[1].valid = 1'b1;
+    end else if (ld_finish) begin
+      evt[1].valid = 1'b1;
+      evt[1].preg  = ld_q.vd;
+      evt[1].row   = ld_q.row;
     end
   end
 
@@ -802,6 +993,7 @@ module sph_lane_group
   // and every port can accept one in the first cycle after it
   assign lg_rs_op_ready_o = rst_ni && op_ready;
   assign lg_rs_xfer_ready_o = rst_ni && xf_ready;
+  assign lg_rs_load_ready_o = rst_ni && ld_ready;
   assign lg_lsq_wr_ready_o = rst_ni && lsq_wr_ready;
   assign lg_xlu_wr_ready_o = rst_ni && xlu_wr_ready;
   assign lg_xlu_rd_ready_o = rst_ni && xr_ready;
@@ -830,6 +1022,11 @@ module sph_lane_group
     lg_ctu_stale_o |= stale_of(t_q.valid, t_q.ctx, t_q.epoch, ctu_all_epoch_i);
     lg_ctu_stale_o |= stale_of(t2_q.valid, t2_q.ctx, t2_q.epoch, ctu_all_epoch_i);
     lg_ctu_stale_o |= stale_of(xfer_q.valid, xfer_q.ctx, xfer_q.epoch, ctu_all_epoch_i);
+    lg_ctu_stale_o |= stale_of(ld_skid_q.valid, ld_skid_q.ctx, ld_skid_q.epoch, ctu_all_epoch_i);
+    lg_ctu_stale_o |= stale_of(ld_q.valid, ld_q.ctx, ld_q.epoch, ctu_all_epoch_i);
+    lg_ctu_stale_o |= stale_of(
+        load_done_q.valid, load_done_q.ctx, load_done_q.epoch, ctu_all_epoch_i
+    );
   end
 
 endmodule

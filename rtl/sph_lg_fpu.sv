@@ -2,82 +2,40 @@
 
 module sph_lg_fpu
   import sph_pkg::*;
+  import sph_lg_pkg::*;
 (
     input  logic               clk_i,
     input  logic               rst_ni,
     input  logic               in_valid_i,
-    input  op_e                op_i,
     input  logic               sew64_i,
     input  logic         [2:0] rm_i,
     input  lg_halves_t         active_i,
-    input  lg_row_data_t       op1_i,
-    input  lg_row_data_t       vs2_i,
-    input  lg_row_data_t       vs3_i,
+    input  fma_in_t            fma_i,
     output lg_row_data_t       result_o,
     output fflags_t            flags_o
 );
 
   localparam int HalfW = 32;
   localparam int Stages = 6;
-  localparam logic [WordW-1:0] One64 = 64'h3ff0_0000_0000_0000;
-  localparam logic [HalfW-1:0] One32 = 32'h3f80_0000;
 
   typedef struct packed {
     logic sew64;
     lg_halves_t active;
   } fpu_ctrl_t;
 
-  // Map the operation onto a x b + c
-  logic use_one;
   logic neg_product;
   logic neg_addend;
   logic mul_only;
   lg_row_data_t a;
   lg_row_data_t b;
   lg_row_data_t c;
-  lg_row_data_t one;
 
-  for (genvar l = 0; l < LanesPerLg; l++) begin : g_one
-    assign one[l*WordW+:WordW] = sew64_i ? One64 : {One32, One32};
-  end
-
-  always_comb begin
-    use_one = 1'b0;
-    neg_product = 1'b0;
-    neg_addend = 1'b0;
-    mul_only = 1'b0;
-    a = op1_i;
-    b = vs2_i;
-    c = vs3_i;
-    case (op_i)
-      OpFadd, OpFsub, OpFrsub: begin
-        use_one = 1'b1;
-        a = vs2_i;
-        c = op1_i;
-        neg_product = (op_i == OpFrsub);
-        neg_addend = (op_i == OpFsub);
-      end
-      OpFmul: begin
-        a = vs2_i;
-        b = op1_i;
-        mul_only = 1'b1;
-      end
-      OpFnmacc: begin
-        neg_product = 1'b1;
-        neg_addend  = 1'b1;
-      end
-      OpFmsac:  neg_addend = 1'b1;
-      OpFnmsac: neg_product = 1'b1;
-      OpFmadd, OpFnmadd, OpFmsub, OpFnmsub: begin
-        b = vs3_i;
-        c = vs2_i;
-        neg_product = (op_i == OpFnmadd) || (op_i == OpFnmsub);
-        neg_addend = (op_i == OpFnmadd) || (op_i == OpFmsub);
-      end
-      default:  ;
-    endcase
-    if (use_one) b = one;
-  end
+  assign neg_product = fma_i.neg_product;
+  assign neg_addend = fma_i.neg_addend;
+  assign mul_only = fma_i.mul_only;
+  assign a = fma_i.a;
+  assign b = fma_i.b;
+  assign c = fma_i.c;
 
   // Carry width and mask to the last stage
   logic [Stages-2:0] valid_q;

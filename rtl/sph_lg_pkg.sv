@@ -22,6 +22,16 @@ package sph_lg_pkg;
   localparam int WbLatMid = WbLatAlu + MidStages;
   localparam int WbLatFma = WbLatAlu + FmaStages;
 
+  // FMA operands, with the operation mapped onto a x b + c
+  typedef struct packed {
+    logic neg_product;
+    logic neg_addend;
+    logic mul_only;
+    lg_row_data_t a;
+    lg_row_data_t b;
+    lg_row_data_t c;
+  } fma_in_t;
+
   typedef logic [BankW-1:0] bank_t;
   typedef logic [BankAddrW-1:0] bank_addr_t;
 
@@ -47,6 +57,53 @@ package sph_lg_pkg;
     stale = '0;
     stale[ctx] = valid && (epoch != epochs[ctx]);
     return stale;
+  endfunction
+
+  // Map an FP operation onto the FMA's a x b + c. The FMA's first stage
+  // multiplies straight from its input register, so this runs a stage ahead.
+  function automatic fma_in_t fma_map(op_e op, logic sew64, lg_row_data_t op1, lg_row_data_t vs2,
+                                      lg_row_data_t vs3);
+    localparam logic [WordW-1:0] One64 = 64'h3ff0_0000_0000_0000;
+    localparam logic [WordW/2-1:0] One32 = 32'h3f80_0000;
+    fma_in_t fma;
+    lg_row_data_t one;
+    for (int l = 0; l < LanesPerLg; l++) begin
+      one[l*WordW+:WordW] = sew64 ? One64 : {One32, One32};
+    end
+    fma.neg_product = 1'b0;
+    fma.neg_addend = 1'b0;
+    fma.mul_only = 1'b0;
+    fma.a = op1;
+    fma.b = vs2;
+    fma.c = vs3;
+    case (op)
+      OpFadd, OpFsub, OpFrsub: begin
+        fma.a = vs2;
+        fma.b = one;
+        fma.c = op1;
+        fma.neg_product = (op == OpFrsub);
+        fma.neg_addend = (op == OpFsub);
+      end
+      OpFmul: begin
+        fma.a = vs2;
+        fma.b = op1;
+        fma.mul_only = 1'b1;
+      end
+      OpFnmacc: begin
+        fma.neg_product = 1'b1;
+        fma.neg_addend  = 1'b1;
+      end
+      OpFmsac:  fma.neg_addend = 1'b1;
+      OpFnmsac: fma.neg_product = 1'b1;
+      OpFmadd, OpFnmadd, OpFmsub, OpFnmsub: begin
+        fma.b = vs3;
+        fma.c = vs2;
+        fma.neg_product = (op == OpFnmadd) || (op == OpFnmsub);
+        fma.neg_addend = (op == OpFnmadd) || (op == OpFmsub);
+      end
+      default:  ;
+    endcase
+    return fma;
   endfunction
 
 endpackage

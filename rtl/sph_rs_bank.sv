@@ -27,12 +27,16 @@ module sph_rs_bank
     output lg_op_t   rs_lg_op_o,
     input  logic     lg_rs_op_ready_i,
     output lg_xfer_t rs_lg_xfer_o,
-    input  logic     lg_rs_xfer_ready_i
+    input  logic     lg_rs_xfer_ready_i,
+    output lg_op_t   rs_lg_load_o,
+    input  logic     lg_rs_load_ready_i
 );
 
   localparam int GroupHalves = 2 * LanesPerLg;
   localparam int PathOp = 0;
   localparam int PathXfer = 1;
+  localparam int PathLoad = 2;
+  localparam int NumPaths = 3;
 
   // Broadcasts
   row_post_t post;
@@ -56,16 +60,16 @@ module sph_rs_bank
   lg_halves_t [RsEntries-1:0] entry_active;
 
   // Select
-  logic [1:0][RsEntries-1:0] path_req;
-  logic [1:0][RsEntries-1:0] path_oldest;
-  logic [1:0][RsEntries-1:0] path_pick;
-  logic [1:0] path_pick_valid;
-  logic [1:0] path_advance;
-  logic [1:0] path_free;
-  ctx_t [1:0] path_free_ctx;
-  rs_info_t [1:0] pick_info;
-  row_t [1:0] pick_row;
-  lg_halves_t pick_active;
+  logic [NumPaths-1:0][RsEntries-1:0] path_req;
+  logic [NumPaths-1:0][RsEntries-1:0] path_oldest;
+  logic [NumPaths-1:0][RsEntries-1:0] path_pick;
+  logic [NumPaths-1:0] path_pick_valid;
+  logic [NumPaths-1:0] path_advance;
+  logic [NumPaths-1:0] path_free;
+  ctx_t [NumPaths-1:0] path_free_ctx;
+  rs_info_t [NumPaths-1:0] pick_info;
+  row_t [NumPaths-1:0] pick_row;
+  lg_halves_t [NumPaths-1:0] pick_active;
 
   // Output registers
   logic op_valid_q;
@@ -78,6 +82,11 @@ module sph_rs_bank
   lg_xfer_t xfer_q;
   lg_xfer_t xfer_d;
   logic xfer_flush;
+  logic load_valid_q;
+  logic load_valid_d;
+  lg_op_t load_q;
+  lg_op_t load_d;
+  logic load_flush;
 
   // Fields read by other receivers of the micro-op and the flush
   logic unused_inputs;
@@ -252,14 +261,16 @@ module sph_rs_bank
     );
 
     assign entry_ctx[i] = entry_info[i].ctx;
-    assign path_req[PathOp][i] = entry_eligible[i] && (entry_info[i].kind != KindStore);
+    assign path_req[PathOp][i] = entry_eligible[i] && (entry_info[i].kind == KindArith);
     assign path_req[PathXfer][i] = entry_eligible[i] && (entry_info[i].kind == KindStore);
+    assign path_req[PathLoad][i] = entry_eligible[i] && (entry_info[i].kind == KindLoad);
     assign entry_issue[i] = (path_pick[PathOp][i] && path_advance[PathOp])
-        || (path_pick[PathXfer][i] && path_advance[PathXfer]);
+        || (path_pick[PathXfer][i] && path_advance[PathXfer])
+        || (path_pick[PathLoad][i] && path_advance[PathLoad]);
   end
 
   sph_rs_age #(
-      .NumReq(2)
+      .NumReq(NumPaths)
   ) u_age (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -272,7 +283,7 @@ module sph_rs_bank
   );
 
   // One select per path
-  for (genvar p = 0; p < 2; p++) begin : gen_path
+  for (genvar p = 0; p < NumPaths; p++) begin : gen_path
     sph_rs_select u_select (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
@@ -288,12 +299,14 @@ module sph_rs_bank
 
     // Read the picked entry
     always_comb begin
-      pick_info[p] = '0;
-      pick_row[p]  = '0;
+      pick_info[p]   = '0;
+      pick_row[p]    = '0;
+      pick_active[p] = '0;
       for (int i = 0; i < RsEntries; i++) begin
         if (path_pick[p][i]) begin
-          pick_info[p] = pick_info[p] | entry_info[i];
-          pick_row[p]  = pick_row[p] | entry_row[i];
+          pick_info[p]   = pick_info[p] | entry_info[i];
+          pick_row[p]    = pick_row[p] | entry_row[i];
+          pick_active[p] = pick_active[p] | entry_active[i];
         end
       end
     end
@@ -303,14 +316,44 @@ module sph_rs_bank
     assign path_free_ctx[p] = pick_info[p].ctx;
   end
 
+  // Pass load frees to the quota in cycles without an arithmetic free
+  logic [NumCtx-1:0][RsCountW-1:0] load_free_q;
+  logic [NumCtx-1:0][RsCountW-1:0] load_free_d;
+  logic load_release;
+  ctx_t load_release_ctx;
+  logic quota_free_op;
+  ctx_t quota_free_op_ctx;
+
   always_comb begin
-    pick_active = '0;
-    for (int i = 0; i < RsEntries; i++) begin
-      if (path_pick[PathOp][i]) begin
-        pick_active = pick_active | entry_active[i];
+    load_release = 1'b0;
+    load_release_ctx = '0;
+    for (int c = NumCtx - 1; c >= 0; c--) begin
+      if (load_free_q[c] != '0) begin
+        load_release = !path_free[PathOp];
+        load_release_ctx = ctx_t'(c);
+      end
+    end
+    for (int c = 0; c < NumCtx; c++) begin
+      load_free_d[c] = load_free_q[c];
+      if (path_free[PathLoad] && (path_free_ctx[PathLoad] == ctx_t'(c))) begin
+        load_free_d[c] = load_free_d[c] + RsCountW'(1);
+      end
+      if (load_release && (load_release_ctx == ctx_t'(c))) begin
+        load_free_d[c] = load_free_d[c] - RsCountW'(1);
+      end
+      if (ctu_all_flush_i.valid && (ctu_all_flush_i.ctx == ctx_t'(c))) begin
+        load_free_d[c] = '0;
       end
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) load_free_q <= '0;
+    else load_free_q <= load_free_d;
+  end
+
+  assign quota_free_op = path_free[PathOp] || load_release;
+  assign quota_free_op_ctx = path_free[PathOp] ? path_free_ctx[PathOp] : load_release_ctx;
 
   // Entry shares and dispatch readiness
   sph_rs_quota u_quota (
@@ -321,23 +364,21 @@ module sph_rs_bank
       .flush_ctx_i     (ctu_all_flush_i.ctx),
       .alloc_i         (dispatch),
       .alloc_ctx_i     (issue_all_uop_i.ctx),
-      .free_op_i       (path_free[PathOp]),
-      .free_op_ctx_i   (path_free_ctx[PathOp]),
+      .free_op_i       (quota_free_op),
+      .free_op_ctx_i   (quota_free_op_ctx),
       .free_xfer_i     (path_free[PathXfer]),
       .free_xfer_ctx_i (path_free_ctx[PathXfer]),
       .rs_issue_ready_o(rs_issue_ready_o)
   );
 
-  // Form the arithmetic or copy step
+  // Form the arithmetic step
   always_comb begin
-    logic copy;
-    copy = (pick_info[PathOp].kind == KindLoad);
     op_d.valid = 1'b1;
     op_d.ctx = pick_info[PathOp].ctx;
     op_d.epoch = pick_info[PathOp].epoch;
     op_d.rob = pick_info[PathOp].rob;
-    op_d.op = copy ? OpCopy : pick_info[PathOp].op;
-    op_d.fu = copy ? FuAlu : pick_info[PathOp].fu;
+    op_d.op = pick_info[PathOp].op;
+    op_d.fu = pick_info[PathOp].fu;
     op_d.sew64 = pick_info[PathOp].sew64;
     op_d.frm = pick_info[PathOp].frm;
     op_d.row = pick_row[PathOp];
@@ -345,13 +386,33 @@ module sph_rs_bank
     op_d.vd = pick_info[PathOp].vd;
     op_d.rd_vs1 = pick_info[PathOp].src_valid[SrcVs1];
     op_d.vs1 = pick_info[PathOp].src[SrcVs1];
-    op_d.rd_vs2 = copy || pick_info[PathOp].src_valid[SrcVs2];
-    op_d.vs2 = copy ? pick_info[PathOp].vd : pick_info[PathOp].src[SrcVs2];
+    op_d.rd_vs2 = pick_info[PathOp].src_valid[SrcVs2];
+    op_d.vs2 = pick_info[PathOp].src[SrcVs2];
     op_d.rd_vs3 = pick_info[PathOp].src_valid[SrcVs3];
     op_d.vs3 = pick_info[PathOp].src[SrcVs3];
     op_d.scalar = pick_info[PathOp].scalar;
     op_d.uop_idx = pick_info[PathOp].uop_idx;
-    op_d.active = pick_active;
+    op_d.active = pick_active[PathOp];
+  end
+
+  // Form the load row step, which reads the old destination only for a partial row
+  always_comb begin
+    load_d = '0;
+    load_d.valid = 1'b1;
+    load_d.ctx = pick_info[PathLoad].ctx;
+    load_d.epoch = pick_info[PathLoad].epoch;
+    load_d.rob = pick_info[PathLoad].rob;
+    load_d.op = OpCopy;
+    load_d.fu = FuAlu;
+    load_d.sew64 = pick_info[PathLoad].sew64;
+    load_d.row = pick_row[PathLoad];
+    load_d.last = (pick_row[PathLoad] == row_t'(RowsPerReg - 1));
+    load_d.vd = pick_info[PathLoad].vd;
+    load_d.vs2 = pick_info[PathLoad].vd;
+    load_d.rd_vs3 = pick_info[PathLoad].src_valid[SrcVs3] && (pick_active[PathLoad] != '1);
+    load_d.vs3 = pick_info[PathLoad].src[SrcVs3];
+    load_d.uop_idx = pick_info[PathLoad].uop_idx;
+    load_d.active = pick_active[PathLoad];
   end
 
   // Form the store transfer step
@@ -371,22 +432,28 @@ module sph_rs_bank
   assign xfer_flush = xfer_valid_q && ctu_all_flush_i.valid && (ctu_all_flush_i.ctx == xfer_q.ctx);
   assign path_advance[PathOp] = !op_valid_q || lg_rs_op_ready_i || op_flush;
   assign path_advance[PathXfer] = !xfer_valid_q || lg_rs_xfer_ready_i || xfer_flush;
+  assign load_flush = load_valid_q && ctu_all_flush_i.valid && (ctu_all_flush_i.ctx == load_q.ctx);
+  assign path_advance[PathLoad] = !load_valid_q || lg_rs_load_ready_i || load_flush;
   assign op_valid_d = path_pick_valid[PathOp];
   assign xfer_valid_d = path_pick_valid[PathXfer];
+  assign load_valid_d = path_pick_valid[PathLoad];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       op_valid_q   <= 1'b0;
       xfer_valid_q <= 1'b0;
+      load_valid_q <= 1'b0;
     end else begin
       if (path_advance[PathOp]) op_valid_q <= op_valid_d;
       if (path_advance[PathXfer]) xfer_valid_q <= xfer_valid_d;
+      if (path_advance[PathLoad]) load_valid_q <= load_valid_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (path_advance[PathOp] && path_pick_valid[PathOp]) op_q <= op_d;
     if (path_advance[PathXfer] && path_pick_valid[PathXfer]) xfer_q <= xfer_d;
+    if (path_advance[PathLoad] && path_pick_valid[PathLoad]) load_q <= load_d;
   end
 
   always_comb begin
@@ -394,6 +461,8 @@ module sph_rs_bank
     rs_lg_op_o.valid = op_valid_q;
     rs_lg_xfer_o = xfer_q;
     rs_lg_xfer_o.valid = xfer_valid_q;
+    rs_lg_load_o = load_q;
+    rs_lg_load_o.valid = load_valid_q;
   end
 
 endmodule

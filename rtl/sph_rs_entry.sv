@@ -137,13 +137,17 @@ module sph_rs_entry
     if (wake_en) active_q <= active_d;
   end
 
-  // Check the rows the next step reads
+  // Check the rows the next step reads. A load row that was delivered whole
+  // does not read its old destination, so it does not wait for it.
   always_comb begin
     sources_ready = 1'b1;
     for (int s = 0; s < NumSrc; s++) begin
       if (info_q.src_valid[s] && !src_ready_q[s][row_q]) begin
         sources_ready = 1'b0;
       end
+    end
+    if ((info_q.kind == KindLoad) && (active_q[row_q] == '1)) begin
+      sources_ready = 1'b1;
     end
   end
 

@@ -80,6 +80,8 @@ module sph_vpu
   logic [NumLg-1:0] lg_rs_op_ready;
   lg_xfer_t [NumLg-1:0] rs_lg_xfer;
   logic [NumLg-1:0] lg_rs_xfer_ready;
+  lg_op_t [NumLg-1:0] rs_lg_load;
+  logic [NumLg-1:0] lg_rs_load_ready;
   row_evt_t [NumLg-1:0][1:0] lg_rs_evt;
   logic [NumLg-1:0][NumPregs-1:0][RowsPerReg-1:0] lg_all_ready;
   lg_done_t [NumLg-1:0] lg_ctu_done;
@@ -165,7 +167,9 @@ module sph_vpu
         .rs_lg_op_o        (rs_lg_op[g]),
         .lg_rs_op_ready_i  (lg_rs_op_ready[g]),
         .rs_lg_xfer_o      (rs_lg_xfer[g]),
-        .lg_rs_xfer_ready_i(lg_rs_xfer_ready[g])
+        .lg_rs_xfer_ready_i(lg_rs_xfer_ready[g]),
+        .rs_lg_load_o      (rs_lg_load[g]),
+        .lg_rs_load_ready_i(lg_rs_load_ready[g])
     );
 
     sph_lane_group u_lane_group (
@@ -179,6 +183,8 @@ module sph_vpu
         .lg_rs_op_ready_o    (lg_rs_op_ready[g]),
         .rs_lg_xfer_i        (rs_lg_xfer[g]),
         .lg_rs_xfer_ready_o  (lg_rs_xfer_ready[g]),
+        .rs_lg_load_i        (rs_lg_load[g]),
+        .lg_rs_load_ready_o  (lg_rs_load_ready[g]),
         .lg_rs_evt_o         (lg_rs_evt[g]),
         .lg_all_ready_o      (lg_all_ready[g]),
         .lg_ctu_done_o       (lg_ctu_done[g]),

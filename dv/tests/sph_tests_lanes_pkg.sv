@@ -7,22 +7,23 @@ package sph_tests_lanes_pkg;
 
   typedef sph_ref_progs rvv;
 
+  // Accepted FMA steps per lane group, counted by the probe bound into each lane group
+  int lane_steps[NumLg];
+  longint unsigned lane_first[NumLg];
+  longint unsigned lane_last[NumLg];
+  bit lane_counting = 0;
+
+  function automatic void take_step(int lg);
+    if (!lane_counting) return;
+    if (lane_steps[lg] == 0) lane_first[lg] = sph_tb_log::cycle;
+    lane_last[lg] = sph_tb_log::cycle;
+    lane_steps[lg]++;
+  endfunction
+
   // Back-to-back vfmacc.vv at LMUL 8 with every operand already loaded
   class sph_test_lane_rate extends sph_tb_test;
     localparam int NumFmacc = 16;
     localparam int MinRatePct = 95;
-
-    // Lane groups reached by name, which covers 0 to 3 in the large build and
-    // 0 and 1 twice in the small one
-    localparam int LgFirst = 0;
-    localparam int LgSecond = 1;
-    localparam int LgThird = NumLg - 2;
-    localparam int LgFourth = NumLg - 1;
-
-    int steps[NumLg];
-    longint unsigned first[NumLg];
-    longint unsigned last[NumLg];
-    bit counting = 0;
 
     function new(string name, virtual sph_tb_if vif);
       super.new(name, vif);
@@ -42,39 +43,6 @@ package sph_tests_lanes_pkg;
       add(0, rvv::vle(64, 24, 11), base + 2 * bytes);
     endfunction
 
-    // Record the accepted FMA steps of each lane group
-    function void take_steps(int lg, bit fire);
-      if (!fire) return;
-      if (steps[lg] == 0) first[lg] = sph_tb_log::cycle;
-      last[lg] = sph_tb_log::cycle;
-      steps[lg]++;
-    endfunction
-
-    task watch_steps();
-      forever begin
-        @(negedge vif.clk);
-        if (!counting) continue;
-        take_steps(LgFirst,
-                   sph_tb.u_dut.gen_lg[LgFirst].u_lane_group.rs_lg_op_i.valid &&
-                   sph_tb.u_dut.gen_lg[LgFirst].u_lane_group.lg_rs_op_ready_o &&
-                   sph_tb.u_dut.gen_lg[LgFirst].u_lane_group.rs_lg_op_i.fu == FuFma);
-        take_steps(LgSecond,
-                   sph_tb.u_dut.gen_lg[LgSecond].u_lane_group.rs_lg_op_i.valid &&
-                   sph_tb.u_dut.gen_lg[LgSecond].u_lane_group.lg_rs_op_ready_o &&
-                   sph_tb.u_dut.gen_lg[LgSecond].u_lane_group.rs_lg_op_i.fu == FuFma);
-        if (NumLg > 2) begin
-          take_steps(LgThird,
-                     sph_tb.u_dut.gen_lg[LgThird].u_lane_group.rs_lg_op_i.valid &&
-                     sph_tb.u_dut.gen_lg[LgThird].u_lane_group.lg_rs_op_ready_o &&
-                     sph_tb.u_dut.gen_lg[LgThird].u_lane_group.rs_lg_op_i.fu == FuFma);
-          take_steps(LgFourth,
-                     sph_tb.u_dut.gen_lg[LgFourth].u_lane_group.rs_lg_op_i.valid &&
-                     sph_tb.u_dut.gen_lg[LgFourth].u_lane_group.lg_rs_op_ready_o &&
-                     sph_tb.u_dut.gen_lg[LgFourth].u_lane_group.rs_lg_op_i.fu == FuFma);
-        end
-      end
-    endtask
-
     virtual task body();
       longint unsigned base = ctx_base(0);
       int expected = NumFmacc * 8 * RowsPerReg;
@@ -86,30 +54,27 @@ package sph_tests_lanes_pkg;
 
       // Run the accumulations while counting steps
       sph_tb_log::info($sformatf("issuing %0d vfmacc.vv at SEW 64, LMUL 8", NumFmacc));
-      foreach (steps[g]) steps[g] = 0;
-      counting = 1;
-      fork
-        watch_steps();
-      join_none
+      foreach (lane_steps[g]) lane_steps[g] = 0;
+      lane_counting = 1;
       for (int i = 0; i < NumFmacc; i++) add(0, rvv::vfmacc_vv(24, 8, 16), 0, 0, 0, i % 5);
       wait_cores();
-      counting = 0;
+      lane_counting = 0;
 
       // Report the rate of each lane group
-      foreach (steps[g]) begin
-        longint unsigned cycles = last[g] - first[g] + 1;
-        int rate_pct = steps[g] == 0 ? 0 : int'(longint'(steps[g]) * 1000 / cycles);
+      foreach (lane_steps[g]) begin
+        longint unsigned cycles = lane_last[g] - lane_first[g] + 1;
+        int rate_pct = lane_steps[g] == 0 ? 0 : int'(longint'(lane_steps[g]) * 1000 / cycles);
         sph_tb_log::info($sformatf(
                          "lane group %0d: %0d FMA row steps in %0d cycles, %0d.%03d per cycle",
                          g,
-                         steps[g],
+                         lane_steps[g],
                          cycles,
                          rate_pct / 1000,
                          rate_pct % 1000
                          ));
-        if (steps[g] != expected)
-          sph_tb_log::fail($sformatf(
-                           "lane group %0d took %0d steps, expected %0d", g, steps[g], expected));
+        if (lane_steps[g] != expected)
+          sph_tb_log::fail(
+              $sformatf("lane group %0d took %0d steps, expected %0d", g, lane_steps[g], expected));
         else if (rate_pct < MinRatePct * 10)
           sph_tb_log::fail($sformatf("lane group %0d ran below 0.%0d rows per cycle", g, MinRatePct
                            ));
@@ -121,13 +86,119 @@ package sph_tests_lanes_pkg;
     endtask
   endclass
 
+  // Partly covered and masked load rows under both tail and mask policies
+  class sph_test_load_merge extends sph_tb_test;
+    int untouched   = 0;
+    bit masked_part = 0;
+
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    // Fill a register whole so that every element has a known old value
+    function void fill(int sew, int vd, longint unsigned addr);
+      add(0, rvv::vsetvli(5, 10, sew, 1), vlmax(sew, 1));
+      add(0, rvv::vle(sew, vd, 11), addr);
+    endfunction
+
+    function void add_policy(int sew, bit agnostic, longint unsigned base);
+      longint unsigned bytes = group_bytes(1);
+      longint unsigned full = vlmax(sew, 1);
+      longint unsigned row_elems = longint'(NumLanes * 64 / sew);
+      longint unsigned avl;
+      int start;
+      int start_max = int'(full) - 1 < 31 ? int'(full) - 1 : 31;
+      bit [10:0] vtype = rvv::vtype_bits(sew, 1, agnostic, agnostic);
+
+      // Pick a vl and a vstart that fall inside a row
+      do avl = $urandom_range(int'(full) - 1, 1); while (avl % row_elems == 0);
+      do start = $urandom_range(start_max, 1); while (start % int'(row_elems) == 0);
+      sph_tb_log::info($sformatf(
+                       "SEW %0d, %s: vl %0d of %0d, vstart %0d",
+                       sew,
+                       agnostic ? "tail and mask agnostic" : "tail and mask undisturbed",
+                       avl,
+                       full,
+                       start
+                       ));
+      preload_bytes(base, 4 * bytes);
+
+      // Tail past vl
+      fill(sew, 8, base);
+      add(0, rvv::vsetvli_raw(5, 10, vtype), avl);
+      add(0, rvv::vle(sew, 8, 11), base + bytes);
+      untouched += int'(full - avl);
+
+      // Prestart below vstart
+      fill(sew, 16, base + 2 * bytes);
+      add(0, rvv::vsetvli_raw(5, 10, vtype), full);
+      add(0, rvv::csrwi(CsrVstart, start));
+      add(0, rvv::vle(sew, 16, 11), base + 3 * bytes);
+      untouched += start;
+    endfunction
+
+    function void add_masked(int sew, bit agnostic, longint unsigned base);
+      longint unsigned bytes = group_bytes(1);
+      bit [10:0] vtype = rvv::vtype_bits(sew, 1, agnostic, agnostic);
+      sph_tb_log::info($sformatf("SEW %0d, masked, %s", sew, agnostic ? "agnostic" : "undisturbed"
+                       ));
+      preload_bytes(base, 3 * bytes);
+      fill(64, 0, base);
+      fill(sew, 24, base + bytes);
+      add(0, rvv::vsetvli_raw(5, 10, vtype), vlmax(sew, 1));
+      add(0, rvv::vle(sew, 24, 11, 1'b0), base + 2 * bytes);
+    endfunction
+
+    virtual function void build();
+      longint unsigned base = ctx_base(0);
+      use_ctx(0, base, base + WinSize);
+      add_policy(64, 1'b0, base);
+      add_policy(64, 1'b1, base + 64'h1_0000);
+      add_policy(32, 1'b0, base + 64'h2_0000);
+      add_policy(32, 1'b1, base + 64'h3_0000);
+      add_dump(0, base + WinSize - 2 * dump_bytes());
+
+      // Masked rows last, so that the partial rows are checked even where masked loads trap
+      add_masked(64, 1'b0, base + 64'h4_0000);
+      add_masked(64, 1'b1, base + 64'h5_0000);
+      add_masked(32, 1'b0, base + 64'h6_0000);
+      add_masked(32, 1'b1, base + 64'h7_0000);
+      add_dump(0, base + WinSize - dump_bytes());
+    endfunction
+
+    // Check the partial rows stored so far, then fail, because a trapped
+    // masked load leaves its rows unchecked
+    virtual task on_trap(int ctx, int index, sph_ref_result_t res, inout int resume);
+      wait_quiet();
+      compare_memory();
+      sph_tb_log::info($sformatf("%0d tail and prestart elements kept their old values", untouched
+                       ));
+      sph_tb_log::fail($sformatf(
+                       "context %0d: #%0d trapped with cause %0d, so its rows cannot be checked",
+                       ctx,
+                       index,
+                       res.cause
+                       ));
+    endtask
+
+    virtual task final_checks();
+      sph_tb_log::info($sformatf("%0d tail and prestart elements kept their old values", untouched
+                       ));
+    endtask
+  endclass
+
   // Test names
   function automatic sph_tb_test sph_tests_create(string name, virtual sph_tb_if vif);
-    sph_test_lane_rate lane_rate;
+    sph_test_lane_rate  lane_rate;
+    sph_test_load_merge load_merge;
     case (name)
       "lane_rate_fmacc": begin
         lane_rate = new(name, vif);
         return lane_rate;
+      end
+      "load_merge_policies": begin
+        load_merge = new(name, vif);
+        return load_merge;
       end
       default: return null;
     endcase

@@ -35,6 +35,7 @@ module sph_lane_group_check
     input epoch_t       wb_epoch,
     input logic   [2:0] wb_bank,
     input logic         done_valid,
+    input logic         load_done,
 
     input logic         e0_wr_go,
     input logic         e0_rd_go,
@@ -82,7 +83,7 @@ module sph_lane_group_check
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {x_valid && x_alu, mid_last_valid, fma_last_valid}
   ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid |-> wb_live);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid |-> wb_live || load_done);
 
   // Move every live row on to write-back
   assert property (@(posedge clk_i) disable iff (!rst_ni) d_live |=> x_valid);
@@ -157,6 +158,7 @@ bind sph_lane_group sph_lane_group_check u_lane_group_check (
     .wb_epoch            (wb_q.epoch),
     .wb_bank             (wb_bank),
     .done_valid          (lg_ctu_done_o.valid),
+    .load_done           (load_done_send),
     .e0_wr_go            (e0_wr_go),
     .e0_rd_go            (e0_rd_go),
     .e0_ctx              (e0_q.wr.ctx),

@@ -29,7 +29,8 @@ module sph_rs_bank_check
     input logic     [RsEntries-1:0]               entry_issue,
     input row_t     [RsEntries-1:0]               entry_row,
     input rs_info_t [RsEntries-1:0]               entry_info,
-    input logic     [   NumCtx-1:0][RsCountW-1:0] entry_count
+    input logic     [   NumCtx-1:0][RsCountW-1:0] entry_count,
+    input logic     [   NumCtx-1:0][RsCountW-1:0] load_free
 );
 
   localparam int LimitW = 6;
@@ -84,8 +85,16 @@ module sph_rs_bank_check
   // Keep every context within its minimum plus cap
   for (genvar c = 0; c < NumCtx; c++) begin : gen_ctx
     a_count_matches :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) entry_count[c] == held[c])
-    else $error("entry count of context %0d is %0d, %0d entries held", c, entry_count[c], held[c]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      entry_count[c] == held[c] + load_free[c])
+    else
+      $error(
+          "entry count of context %0d is %0d, %0d entries held, %0d load frees pending",
+          c,
+          entry_count[c],
+          held[c],
+          load_free[c]
+      );
 
     a_count_limit :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -213,5 +222,6 @@ bind sph_rs_bank sph_rs_bank_check u_rs_bank_check (
     .entry_issue       (entry_issue),
     .entry_row         (entry_row),
     .entry_info        (entry_info),
-    .entry_count       (u_quota.count_q)
+    .entry_count       (u_quota.count_q),
+    .load_free         (load_free_q)
 );

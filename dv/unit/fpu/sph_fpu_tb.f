@@ -1,4 +1,5 @@
 rtl/sph_pkg.sv
+rtl/sph_lg_pkg.sv
 rtl/sph_lg_fma.sv
 rtl/sph_lg_fpu.sv
 rtl/sph_lg_fmisc_elem.sv

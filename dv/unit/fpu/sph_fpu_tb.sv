@@ -2,6 +2,7 @@
 
 module sph_fpu_tb;
   import sph_pkg::*;
+  import sph_lg_pkg::*;
 
   localparam int NumUnits = 2;
   localparam int UnitFma = 0;
@@ -55,18 +56,20 @@ module sph_fpu_tb;
   int max_reports;
   bit single_active;
 
+  // Map the operation as the lane group does a stage ahead
+  fma_in_t fma_in;
+
+  assign fma_in = fma_map(op[UnitFma], sew64[UnitFma], op1[UnitFma], vs2[UnitFma], vs3[UnitFma]);
+
   // Units under test
   sph_lg_fpu u_fpu (
       .clk_i     (clk),
       .rst_ni    (rst_n),
       .in_valid_i(in_valid[UnitFma]),
-      .op_i      (op[UnitFma]),
       .sew64_i   (sew64[UnitFma]),
       .rm_i      (rm[UnitFma]),
       .active_i  (active[UnitFma]),
-      .op1_i     (op1[UnitFma]),
-      .vs2_i     (vs2[UnitFma]),
-      .vs3_i     (vs3[UnitFma]),
+      .fma_i     (fma_in),
       .result_o  (result[UnitFma]),
       .flags_o   (flags[UnitFma])
   );
