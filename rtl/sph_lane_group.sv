@@ -104,6 +104,7 @@ module sph_lane_group
   logic ld_wr_want;
   bank_t ld_wr_bank;
   lg_row_data_t ld_wr_data;
+  lg_done_t ld_done;
   lg_op_t d_q;
   lg_row_data_t [NumOpnds-1:0] d_opnd;
   logic [NumBanks-1:0] c_busy;
@@ -453,28 +454,13 @@ module sph_lane_group
   end
 
   // Report a load's last row in a cycle without an arithmetic report
-  lg_done_t load_done_q;
-  lg_done_t load_done_d;
-  logic load_done_send;
-
-  assign load_done_send = load_done_q.valid && !(wb_live && wb_q.last);
-
   always_comb begin
     done.valid = wb_live && wb_q.last;
     done.ctx = wb_q.ctx;
     done.epoch = wb_q.epoch;
     done.rob = wb_q.rob;
     done.fflags = acc_flags_d;
-    if (load_done_send) begin
-      done = load_done_q;
-      done.valid = is_live(
-        load_done_q.ctx,
-        load_done_q.epoch,
-        ctu_all_flush_i.valid,
-        ctu_all_flush_i.ctx,
-        ctu_all_epoch_i
-      );
-    end
+    if (ld_done.valid) done = ld_done;
   end
 
   assign lg_ctu_done_o = done;
@@ -618,270 +604,89 @@ module sph_lane_group
   assign lg_xlu_rdata_valid_o = xr_out_valid_q;
   assign lg_xlu_rdata_o = xr_out_data_q;
 
-  // Transfer rows
-
-  lg_xfer_t xf_skid_q;
-  lg_xfer_t xf_skid_d;
-  logic xf_skid_en;
-  logic xf_accept;
-  logic xf_in_live;
-  logic xf_skid_live;
-  lg_xfer_t t_q;
-  lg_xfer_t t_d;
-  logic t_en;
-  logic t_live;
-  logic t_go;
-  logic t_take;
-  bank_t t_bank;
-  lg_xfer_t t2_q;
-  lg_xfer_t t2_d;
-  xfer_data_t xfer_q;
-  xfer_data_t xfer_d;
-
-  logic xf_ready;
-
-  assign xf_ready = !xf_skid_q.valid;
-  assign xf_accept = rs_lg_xfer_i.valid && xf_ready;
-  assign xf_in_live = is_live(
-      rs_lg_xfer_i.ctx,
-      rs_lg_xfer_i.epoch,
-      ctu_all_flush_i.valid,
-      ctu_all_flush_i.ctx,
-      ctu_all_epoch_i
-  );
-  assign xf_skid_live = xf_skid_q.valid && is_live(
-      xf_skid_q.ctx, xf_skid_q.epoch, ctu_all_flush_i.valid, ctu_all_flush_i.ctx, ctu_all_epoch_i
-  );
-  assign t_live = t_q.valid && is_live(
-      t_q.ctx, t_q.epoch, ctu_all_flush_i.valid, ctu_all_flush_i.ctx, ctu_all_epoch_i
-  );
-  assign t_take = !t_q.valid || !t_live || t_go;
-  assign t_bank = bank_of(t_q.src, t_q.row);
-
-  always_comb begin
-    xf_skid_d  = xf_skid_q;
-    xf_skid_en = 1'b0;
-    if (xf_skid_q.valid && (t_take || !xf_skid_live)) begin
-      xf_skid_d.valid = 1'b0;
-      xf_skid_en = 1'b1;
-    end
-    if (xf_accept && !t_take) begin
-      xf_skid_d = rs_lg_xfer_i;
-      xf_skid_d.valid = xf_in_live;
-      xf_skid_en = 1'b1;
-    end
-  end
-
-  always_comb begin
-    t_d  = t_q;
-    t_en = t_take;
-    if (xf_skid_live) begin
-      t_d = xf_skid_q;
-    end else if (xf_accept) begin
-      t_d = rs_lg_xfer_i;
-      t_d.valid = xf_in_live;
-    end else begin
-      t_d.valid = 1'b0;
-    end
-  end
-
-  always_comb begin
-    t2_d = t_q;
-    t2_d.valid = t_go;
-  end
-
-  always_comb begin
-    xfer_d.valid = t2_q.valid &&
-        is_live(t2_q.ctx, t2_q.epoch, ctu_all_flush_i.valid, ctu_all_flush_i.ctx, ctu_all_epoch_i);
-    xfer_d.ctx = t2_q.ctx;
-    xfer_d.epoch = t2_q.epoch;
-    xfer_d.rob = t2_q.rob;
-    xfer_d.kind = t2_q.kind;
-    xfer_d.row = t2_q.row;
-    xfer_d.last = t2_q.last;
-    xfer_d.data = vrf_rd_data[bank_of(t2_q.src, t2_q.row)];
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      xf_skid_q <= '0;
-      t_q <= '0;
-      t2_q <= '0;
-      xfer_q <= '0;
-    end else begin
-      if (xf_skid_en) xf_skid_q <= xf_skid_d;
-      if (t_en) t_q <= t_d;
-      t2_q <= t2_d;
-      if (xfer_d.valid || xfer_q.valid) xfer_q <= xfer_d;
-    end
-  end
-
-  always_comb begin
-    lg_lsq_xfer_o = xfer_q;
-    lg_lsq_xfer_o.valid = xfer_q.valid && is_live(xfer_q.ctx, xfer_q.epoch, ctu_all_flush_i.valid,
-                                                  ctu_all_flush_i.ctx, ctu_all_epoch_i);
-  end
-
   // Load rows
-
-  localparam int LdOld = 0;
-  localparam int LdNew = 1;
-
-  lg_op_t ld_skid_q;
-  lg_op_t ld_skid_d;
-  logic ld_skid_en;
   logic ld_ready;
-  logic ld_accept;
-  logic ld_in_live;
-  logic ld_skid_live;
-  lg_op_t ld_q;
-  lg_op_t ld_d;
-  logic ld_live;
-  logic ld_take;
-  logic ld_finish;
-  logic ld_held;
-  logic [1:0] ld_need_q;
-  logic [1:0] ld_need_d;
-  logic [1:0] ld_fresh_q;
-  logic [1:0] ld_served;
-  bank_t [1:0] ld_rd_bank;
-  lg_row_data_t [1:0] ld_data_q;
-  logic [NumBanks-1:0] ld_busy;
-  logic [NumBanks-1:0] base_busy;
+  logic [NumBanks-1:0] ld_rd_en;
+  bank_addr_t [NumBanks-1:0] ld_rd_addr;
+  logic [NumBanks-1:0] ld_wr_busy;
+  logic ld_wr_en;
+  bank_addr_t ld_wr_addr;
   logic ld_evt_free;
-  logic ld_done_free;
-
-  assign ld_ready = !ld_skid_q.valid;
-  assign ld_accept = rs_lg_load_i.valid && ld_ready;
-  assign ld_in_live = is_live(
-      rs_lg_load_i.ctx,
-      rs_lg_load_i.epoch,
-      ctu_all_flush_i.valid,
-      ctu_all_flush_i.ctx,
-      ctu_all_epoch_i
-  );
-  assign ld_skid_live = ld_skid_q.valid && is_live(
-      ld_skid_q.ctx, ld_skid_q.epoch, ctu_all_flush_i.valid, ctu_all_flush_i.ctx, ctu_all_epoch_i
-  );
-  assign ld_live = ld_q.valid && is_live(
-      ld_q.ctx, ld_q.epoch, ctu_all_flush_i.valid, ctu_all_flush_i.ctx, ctu_all_epoch_i
-  );
-  assign ld_take = !ld_q.valid || !ld_live || ld_finish;
-
-  // Hold a load row while the row it finishes is busy
-  always_comb begin
-    ld_skid_d  = ld_skid_q;
-    ld_skid_en = 1'b0;
-    if (ld_skid_q.valid && (ld_take || !ld_skid_live)) begin
-      ld_skid_d.valid = 1'b0;
-      ld_skid_en = 1'b1;
-    end
-    if (ld_accept && !ld_take) begin
-      ld_skid_d = rs_lg_load_i;
-      ld_skid_d.valid = ld_in_live;
-      ld_skid_en = 1'b1;
-    end
-  end
+  row_evt_t ld_evt;
+  logic [NumCtx-1:0] ld_stale;
+  logic [NumBanks-1:0] base_busy;
 
   always_comb begin
-    ld_d = ld_q;
-    ld_need_d = ld_need_q & ~ld_served;
-    if (ld_take) begin
-      if (ld_skid_live) begin
-        ld_d = ld_skid_q;
-      end else if (ld_accept) begin
-        ld_d = rs_lg_load_i;
-        ld_d.valid = ld_in_live;
-      end else begin
-        ld_d.valid = 1'b0;
-      end
-      ld_need_d = {2{ld_d.rd_vs3}};
+    for (int b = 0; b < NumBanks; b++) begin
+      ld_wr_busy[b] = (wb_live && (wb_bank == bank_t'(b))) || (e1_live && (e1_bank == bank_t'(b)));
     end
   end
 
-  // Wait for a load write of the row that is still in the intake register
-  assign ld_held = e0_q.wr.valid && (e0_q.wr.preg == ld_q.vd) && (e0_q.wr.row == ld_q.row);
-
-  // Read the old and the new row of a partial row ahead of the collector
-  assign ld_rd_bank[LdOld] = bank_of(ld_q.vs3, ld_q.row);
-  assign ld_rd_bank[LdNew] = bank_of(ld_q.vd, ld_q.row);
-  assign ld_served[LdOld] = ld_live && ld_need_q[LdOld] && !base_busy[ld_rd_bank[LdOld]];
-  assign ld_served[LdNew] = ld_live && ld_need_q[LdNew] && !ld_held &&
-      !base_busy[ld_rd_bank[LdNew]] &&
-      !(ld_served[LdOld] && (ld_rd_bank[LdOld] == ld_rd_bank[LdNew]));
-
-  always_comb begin
-    ld_busy = '0;
-    for (int k = 0; k < 2; k++) begin
-      if (ld_served[k]) ld_busy[ld_rd_bank[k]] = 1'b1;
-    end
-  end
-
-  for (genvar k = 0; k < 2; k++) begin : g_ld_capture
-    always_ff @(posedge clk_i) begin
-      if (ld_fresh_q[k]) ld_data_q[k] <= vrf_rd_data[ld_rd_bank[k]];
-    end
-  end
-
-  // Write the merged row when both reads are in, ahead of load writes
-  assign ld_wr_bank = bank_of(ld_q.vd, ld_q.row);
-  assign ld_wr_want = ld_live && ld_q.rd_vs3 && (ld_need_q == '0) && (ld_fresh_q == '0) &&
-      !(wb_live && (wb_bank == ld_wr_bank)) && !(e1_live && (e1_bank == ld_wr_bank));
-  assign ld_wr_data = merge_halves(ld_q.active, ld_data_q[LdNew], ld_data_q[LdOld]);
-
-  // Finish with the row event and, for the last row, the report
   assign ld_evt_free = !(e1_live && e1_q.xlu) && !(e0_wr_go && e0_q.xlu);
-  assign ld_done_free = !ld_q.last || !load_done_q.valid || load_done_send;
-  assign ld_finish = ld_evt_free && ld_done_free &&
-      (ld_q.rd_vs3 ? ld_wr_want : (ld_live && !ld_held));
 
-  always_comb begin
-    load_done_d = load_done_q;
-    if (load_done_send || !is_live(
-            load_done_q.ctx,
-            load_done_q.epoch,
-            ctu_all_flush_i.valid,
-            ctu_all_flush_i.ctx,
-            ctu_all_epoch_i
-        )) begin
-      load_done_d.valid = 1'b0;
-    end
-    if (ld_finish && ld_q.last) begin
-      load_done_d.valid = 1'b1;
-      load_done_d.ctx = ld_q.ctx;
-      load_done_d.epoch = ld_q.epoch;
-      load_done_d.rob = ld_q.rob;
-      load_done_d.fflags = '0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ld_skid_q <= '0;
-      ld_q <= '0;
-      ld_need_q <= '0;
-      ld_fresh_q <= '0;
-      load_done_q <= '0;
-    end else begin
-      if (ld_skid_en) ld_skid_q <= ld_skid_d;
-      if (ld_take) ld_q <= ld_d;
-      ld_need_q   <= ld_need_d;
-      ld_fresh_q  <= ld_served;
-      load_done_q <= load_done_d;
-    end
-  end
+  sph_lg_load_row u_load_row (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_valid_i(ctu_all_flush_i.valid),
+      .flush_ctx_i  (ctu_all_flush_i.ctx),
+      .epochs_i     (ctu_all_epoch_i),
+      .step_i       (rs_lg_load_i),
+      .step_ready_o (ld_ready),
+      .hold_valid_i (e0_q.wr.valid),
+      .hold_preg_i  (e0_q.wr.preg),
+      .hold_row_i   (e0_q.wr.row),
+      .rd_busy_i    (base_busy),
+      .rd_en_o      (ld_rd_en),
+      .rd_addr_o    (ld_rd_addr),
+      .rd_data_i    (vrf_rd_data),
+      .wr_busy_i    (ld_wr_busy),
+      .wr_want_o    (ld_wr_want),
+      .wr_en_o      (ld_wr_en),
+      .wr_bank_o    (ld_wr_bank),
+      .wr_addr_o    (ld_wr_addr),
+      .wr_data_o    (ld_wr_data),
+      .evt_free_i   (ld_evt_free),
+      .done_busy_i  (wb_live && wb_q.last),
+      .evt_o        (ld_evt),
+      .done_o       (ld_done),
+      .stale_o      (ld_stale)
+  );
 
   // Bank read arbitration
 
-  // Priority is cross-lane read, read-modify-write, then the collector and the
-  // transfer row, which take turns after a conflict. A read of a word that a
-  // pending load write still holds waits for the write.
-  logic t_req;
-  logic t_first_q;
-  logic t_first_d;
-  logic t_pri_go;
-  logic e0_holds_t;
+  // Transfer rows
+  logic xf_ready;
+  logic [NumBanks-1:0] t_first;
+  logic t_go;
+  bank_t t_bank;
+  bank_addr_t t_addr;
+  logic [NumCtx-1:0] t_stale;
 
+  sph_lg_xfer u_xfer (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_valid_i(ctu_all_flush_i.valid),
+      .flush_ctx_i  (ctu_all_flush_i.ctx),
+      .epochs_i     (ctu_all_epoch_i),
+      .step_i       (rs_lg_xfer_i),
+      .step_ready_o (xf_ready),
+      .hold_valid_i (e0_q.wr.valid),
+      .hold_preg_i  (e0_q.wr.preg),
+      .hold_row_i   (e0_q.wr.row),
+      .rd_busy_i    (base_busy | ld_rd_en),
+      .rd_taken_i   (c_bank_used),
+      .rd_first_o   (t_first),
+      .rd_en_o      (t_go),
+      .rd_bank_o    (t_bank),
+      .rd_addr_o    (t_addr),
+      .rd_data_i    (vrf_rd_data),
+      .xfer_o       (lg_lsq_xfer_o),
+      .stale_o      (t_stale)
+  );
+
+  // Priority is cross-lane read, read-modify-write, partial load rows, then
+  // the collector and the transfer row, which take turns after a conflict. A
+  // read of a word that a pending load write still holds waits for the write.
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
       base_busy[b] = (xr_q.valid && (xr_bank == bank_t'(b))) ||
@@ -889,23 +694,7 @@ module sph_lane_group
     end
   end
 
-  assign e0_holds_t = e0_q.wr.valid && (e0_q.wr.preg == t_q.src) && (e0_q.wr.row == t_q.row);
-  assign t_req = t_live && !e0_holds_t;
-  assign t_pri_go = t_req && !base_busy[t_bank] && !ld_busy[t_bank];
-
-  always_comb begin
-    for (int b = 0; b < NumBanks; b++) begin
-      c_busy[b] = base_busy[b] || ld_busy[b] || (t_first_q && t_pri_go && (t_bank == bank_t'(b)));
-    end
-  end
-
-  assign t_go = t_first_q ? t_pri_go : (t_pri_go && !c_bank_used[t_bank]);
-  assign t_first_d = t_req && !t_go;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) t_first_q <= 1'b0;
-    else t_first_q <= t_first_d;
-  end
+  assign c_busy = base_busy | ld_rd_en | t_first;
 
   // Drive the read ports
   always_comb begin
@@ -918,15 +707,14 @@ module sph_lane_group
       end else if (e0_rd_go && (e0_bank == bank_t'(b))) begin
         vrf_rd_en[b]   = 1'b1;
         vrf_rd_addr[b] = addr_of(e0_q.wr.preg);
-      end else if (ld_busy[b]) begin
-        vrf_rd_en[b] = 1'b1;
-        vrf_rd_addr[b] = (ld_served[LdOld] && (ld_rd_bank[LdOld] == bank_t'(b))) ?
-            addr_of(ld_q.vs3) : addr_of(ld_q.vd);
+      end else if (ld_rd_en[b]) begin
+        vrf_rd_en[b]   = 1'b1;
+        vrf_rd_addr[b] = ld_rd_addr[b];
       end else if (c_bank_used[b]) begin
         vrf_rd_en[b] = 1'b1;
       end else if (t_go && (t_bank == bank_t'(b))) begin
         vrf_rd_en[b]   = 1'b1;
-        vrf_rd_addr[b] = addr_of(t_q.src);
+        vrf_rd_addr[b] = t_addr;
       end
     end
   end
@@ -943,9 +731,9 @@ module sph_lane_group
         vrf_wr_en[b]   = e1_lanes;
         vrf_wr_addr[b] = addr_of(e1_q.wr.preg);
         vrf_wr_data[b] = e1_data;
-      end else if (ld_finish && ld_q.rd_vs3 && (ld_wr_bank == bank_t'(b))) begin
+      end else if (ld_wr_en && (ld_wr_bank == bank_t'(b))) begin
         vrf_wr_en[b]   = '1;
-        vrf_wr_addr[b] = addr_of(ld_q.vd);
+        vrf_wr_addr[b] = ld_wr_addr;
         vrf_wr_data[b] = ld_wr_data;
       end else if (e0_wr_go && (e0_bank == bank_t'(b))) begin
         vrf_wr_en[b]   = e0_lanes;
@@ -972,10 +760,8 @@ module sph_lane_group
       evt[1].row   = e1_q.wr.row;
     end else if (e0_wr_go && e0_q.xlu) begin
       evt[1].valid = 1'b1;
-    end else if (ld_finish) begin
-      evt[1].valid = 1'b1;
-      evt[1].preg  = ld_q.vd;
-      evt[1].row   = ld_q.row;
+    end else if (ld_evt.valid) begin
+      evt[1] = ld_evt;
     end
   end
 
@@ -1018,15 +804,8 @@ module sph_lane_group
     lg_ctu_stale_o |= stale_of(wb_q.valid, wb_q.ctx, wb_q.epoch, ctu_all_epoch_i);
     lg_ctu_stale_o |= stale_of(e0_q.wr.valid, e0_q.wr.ctx, e0_q.wr.epoch, ctu_all_epoch_i);
     lg_ctu_stale_o |= stale_of(e1_q.wr.valid, e1_q.wr.ctx, e1_q.wr.epoch, ctu_all_epoch_i);
-    lg_ctu_stale_o |= stale_of(xf_skid_q.valid, xf_skid_q.ctx, xf_skid_q.epoch, ctu_all_epoch_i);
-    lg_ctu_stale_o |= stale_of(t_q.valid, t_q.ctx, t_q.epoch, ctu_all_epoch_i);
-    lg_ctu_stale_o |= stale_of(t2_q.valid, t2_q.ctx, t2_q.epoch, ctu_all_epoch_i);
-    lg_ctu_stale_o |= stale_of(xfer_q.valid, xfer_q.ctx, xfer_q.epoch, ctu_all_epoch_i);
-    lg_ctu_stale_o |= stale_of(ld_skid_q.valid, ld_skid_q.ctx, ld_skid_q.epoch, ctu_all_epoch_i);
-    lg_ctu_stale_o |= stale_of(ld_q.valid, ld_q.ctx, ld_q.epoch, ctu_all_epoch_i);
-    lg_ctu_stale_o |= stale_of(
-        load_done_q.valid, load_done_q.ctx, load_done_q.epoch, ctu_all_epoch_i
-    );
+    lg_ctu_stale_o |= t_stale;
+    lg_ctu_stale_o |= ld_stale;
   end
 
 endmodule

@@ -24,6 +24,8 @@ rtl/sph_lg_mul.sv
 rtl/sph_lg_alu.sv
 rtl/sph_lg_vrf.sv
 rtl/sph_lg_collector.sv
+rtl/sph_lg_load_row.sv
+rtl/sph_lg_xfer.sv
 rtl/sph_lg_scoreboard.sv
 rtl/sph_lane_group.sv
 rtl/sph_xlu.sv

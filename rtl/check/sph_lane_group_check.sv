@@ -158,7 +158,7 @@ bind sph_lane_group sph_lane_group_check u_lane_group_check (
     .wb_epoch            (wb_q.epoch),
     .wb_bank             (wb_bank),
     .done_valid          (lg_ctu_done_o.valid),
-    .load_done           (load_done_send),
+    .load_done           (ld_done.valid),
     .e0_wr_go            (e0_wr_go),
     .e0_rd_go            (e0_rd_go),
     .e0_ctx              (e0_q.wr.ctx),
