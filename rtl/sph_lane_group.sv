@@ -2,6 +2,7 @@
 
 module sph_lane_group
   import sph_pkg::*;
+  import sph_lg_pkg::*;
 (
     input logic   clk_i,
     input logic   rst_ni,
@@ -16,6 +17,8 @@ module sph_lane_group
     output logic     lg_rs_op_ready_o,
     input  lg_xfer_t rs_lg_xfer_i,
     output logic     lg_rs_xfer_ready_o,
+    input  lg_op_t   rs_lg_load_i,
+    output logic     lg_rs_load_ready_o,
 
     // Row readiness and completion
     output row_evt_t [         1:0]                 lg_rs_evt_o,
@@ -38,27 +41,9 @@ module sph_lane_group
     output logic         [NumCtx-1:0] lg_ctu_stale_o
 );
 
-  localparam int NumBanks = 8;
-  localparam int BankW = $clog2(NumBanks);
-  localparam int BankDepth = NumPregs * RowsPerReg / NumBanks;
-  localparam int BankAddrW = $clog2(BankDepth);
-  localparam int NumOpnds = 3;
-  localparam int OpndVs1 = 0;
-  localparam int OpndVs2 = 1;
-  localparam int OpndVs3 = 2;
-  localparam int FmaStages = 6;
   localparam int FmaLast = FmaStages - 1;
-  localparam int MidStages = 2;
   localparam int MidLast = MidStages - 1;
   localparam int HalfW = 32;
-
-  // Cycles from leaving the collector to write-back, per unit
-  localparam int WbLatAlu = 3;
-  localparam int WbLatMid = WbLatAlu + MidStages;
-  localparam int WbLatFma = WbLatAlu + FmaStages;
-
-  typedef logic [BankW-1:0] bank_t;
-  typedef logic [BankAddrW-1:0] bank_addr_t;
 
   typedef struct packed {
     vrf_wr_t wr;
@@ -74,19 +59,6 @@ module sph_lane_group
     logic last;
     preg_t vd;
   } wb_step_t;
-
-  function automatic bank_t bank_of(logic preg_odd, row_t row);
-    return {preg_odd, row};
-  endfunction
-
-  function automatic bank_addr_t addr_of(preg_t preg);
-    return bank_addr_t'(preg >> 1);
-  endfunction
-
-  function automatic logic is_live(ctx_t ctx, epoch_t epoch, logic flush_valid, ctx_t flush_ctx,
-                                   epoch_t [NumCtx-1:0] epochs);
-    return (epoch == epochs[ctx]) && !(flush_valid && (flush_ctx == ctx));
-  endfunction
 
   function automatic lg_halves_t lanes_to_halves(logic [LanesPerLg-1:0] lanes);
     lg_halves_t halves;
@@ -127,196 +99,46 @@ module sph_lane_group
       .wr_data_i(vrf_wr_data)
   );
 
-  // Arithmetic step intake
-
-  lg_op_t op_skid_q;
-  lg_op_t op_skid_d;
-  logic op_skid_en;
-  logic op_accept;
-  logic op_in_live;
-  logic op_skid_live;
-
-  lg_op_t c_q;
-  lg_op_t c_d;
-  logic c_en;
-  logic c_live;
-  logic c_go;
-  logic c_take;
-  logic [NumOpnds-1:0] c_need_q;
-  logic [NumOpnds-1:0] c_need_d;
-  logic [NumOpnds-1:0] c_fresh_q;
-  logic [NumOpnds-1:0] c_fresh_d;
-  lg_row_data_t [NumOpnds-1:0] c_opnd_q;
-  logic [NumOpnds-1:0] c_served;
-
+  // Operand collector
+  ext_wr_t e0_q;
+  logic ld_wr_want;
+  bank_t ld_wr_bank;
+  lg_row_data_t ld_wr_data;
+  lg_done_t ld_done;
+  lg_op_t d_q;
+  lg_row_data_t [NumOpnds-1:0] d_opnd;
+  logic [NumBanks-1:0] c_busy;
+  logic [NumBanks-1:0] c_bank_used;
+  bank_addr_t [NumBanks-1:0] c_bank_addr;
+  logic [NumCtx-1:0] c_stale;
   logic op_ready;
 
-  assign op_ready = !op_skid_q.valid;
-  assign op_accept = rs_lg_op_i.valid && op_ready;
-  assign op_in_live = is_live(
-      rs_lg_op_i.ctx, rs_lg_op_i.epoch, ctu_all_flush_i.valid, ctu_all_flush_i.ctx, ctu_all_epoch_i
-  );
-  assign op_skid_live = op_skid_q.valid && is_live(
-      op_skid_q.ctx, op_skid_q.epoch, ctu_all_flush_i.valid, ctu_all_flush_i.ctx, ctu_all_epoch_i
-  );
-
-  // Hold an accepted step while the collector is busy
-  always_comb begin
-    op_skid_d  = op_skid_q;
-    op_skid_en = 1'b0;
-    if (op_skid_q.valid && (c_take || !op_skid_live)) begin
-      op_skid_d.valid = 1'b0;
-      op_skid_en = 1'b1;
-    end
-    if (op_accept && !c_take) begin
-      op_skid_d = rs_lg_op_i;
-      op_skid_d.valid = op_in_live;
-      op_skid_en = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) op_skid_q <= '0;
-    else if (op_skid_en) op_skid_q <= op_skid_d;
-  end
-
-  // Operand collector
-
-  preg_t [NumOpnds-1:0] c_preg;
-  bank_t [NumOpnds-1:0] c_bank;
-  bank_addr_t [NumOpnds-1:0] c_addr;
-
-  assign c_preg[OpndVs1] = c_q.vs1;
-  assign c_preg[OpndVs2] = c_q.vs2;
-  assign c_preg[OpndVs3] = c_q.vs3;
-
-  for (genvar k = 0; k < NumOpnds; k++) begin : g_opnd
-    assign c_bank[k] = bank_of(c_preg[k][0], c_q.row);
-    assign c_addr[k] = addr_of(c_preg[k]);
-  end
-
-  logic [WbLatFma:1] wb_slot_q;
-  logic [WbLatFma:1] wb_slot_d;
-  logic [WbLatFma:1] c_slot;
-
-  assign c_live = c_q.valid && is_live(
-      c_q.ctx, c_q.epoch, ctu_all_flush_i.valid, ctu_all_flush_i.ctx, ctu_all_epoch_i
+  sph_lg_collector u_collector (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_valid_i(ctu_all_flush_i.valid),
+      .flush_ctx_i  (ctu_all_flush_i.ctx),
+      .epochs_i     (ctu_all_epoch_i),
+      .step_i       (rs_lg_op_i),
+      .step_ready_o (op_ready),
+      .bank_busy_i  (c_busy),
+      .hold_valid_i (e0_q.wr.valid),
+      .hold_preg_i  (e0_q.wr.preg),
+      .hold_row_i   (e0_q.wr.row),
+      .rd_en_o      (c_bank_used),
+      .rd_addr_o    (c_bank_addr),
+      .rd_data_i    (vrf_rd_data),
+      .step_o       (d_q),
+      .opnd_o       (d_opnd),
+      .stale_o      (c_stale)
   );
 
-  // Claim the write-back cycle of the step's unit. A step waits here while
-  // another unit holds that cycle, because the VRF takes one arithmetic row
-  // per cycle.
-  always_comb begin
-    c_slot = '0;
-    case (c_q.fu)
-      FuFma: c_slot[WbLatFma] = 1'b1;
-      FuMul, FuFmisc: c_slot[WbLatMid] = 1'b1;
-      default: c_slot[WbLatAlu] = 1'b1;
-    endcase
-  end
-
-  assign c_go = c_live && ((c_need_q & ~c_served) == '0) && ((c_slot & wb_slot_q) == '0);
-  assign wb_slot_d = {1'b0, wb_slot_q[WbLatFma:2]} |
-      ({1'b0, c_slot[WbLatFma:2]} & {WbLatFma{c_go}});
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) wb_slot_q <= '0;
-    else wb_slot_q <= wb_slot_d;
-  end
-
-  assign c_take = !c_q.valid || !c_live || c_go;
-
-  // Load the next step or keep collecting
-  always_comb begin
-    c_d = c_q;
-    c_need_d = c_need_q & ~c_served;
-    c_fresh_d = c_served;
-    c_en = 1'b0;
-    if (c_take) begin
-      c_en = 1'b1;
-      c_fresh_d = '0;
-      if (op_skid_live) begin
-        c_d = op_skid_q;
-      end else if (op_accept) begin
-        c_d = rs_lg_op_i;
-        c_d.valid = op_in_live;
-      end else begin
-        c_d.valid = 1'b0;
-      end
-      c_need_d[OpndVs1] = c_d.rd_vs1;
-      c_need_d[OpndVs2] = c_d.rd_vs2;
-      c_need_d[OpndVs3] = c_d.rd_vs3;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      c_q <= '0;
-      c_need_q <= '0;
-      c_fresh_q <= '0;
-    end else begin
-      if (c_en) c_q <= c_d;
-      c_need_q  <= c_need_d;
-      c_fresh_q <= c_fresh_d;
-    end
-  end
-
-  // Capture operands that return while the step waits
-  for (genvar k = 0; k < NumOpnds; k++) begin : g_capture
-    always_ff @(posedge clk_i) begin
-      if (c_fresh_q[k]) c_opnd_q[k] <= vrf_rd_data[c_bank[k]];
-    end
-  end
-
-  // Read data stage
-
-  lg_op_t d_q;
-  lg_op_t d_d;
-  logic [NumOpnds-1:0] d_fresh_q;
-  lg_row_data_t [NumOpnds-1:0] d_opnd_q;
-  lg_row_data_t [NumOpnds-1:0] d_opnd_d;
-  bank_t [NumOpnds-1:0] d_bank;
-
-  always_comb begin
-    d_d = c_q;
-    d_d.valid = c_go;
-  end
-
-  for (genvar k = 0; k < NumOpnds; k++) begin : g_d_opnd
-    assign d_opnd_d[k] = c_fresh_q[k] ? vrf_rd_data[c_bank[k]] : c_opnd_q[k];
-
-    always_ff @(posedge clk_i) begin
-      if (c_go) d_opnd_q[k] <= d_opnd_d[k];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      d_q <= '0;
-      d_fresh_q <= '0;
-    end else begin
-      d_q <= d_d;
-      if (c_go) d_fresh_q <= c_served;
-    end
-  end
-
-  assign d_bank[OpndVs1] = bank_of(d_q.vs1[0], d_q.row);
-  assign d_bank[OpndVs2] = bank_of(d_q.vs2[0], d_q.row);
-  assign d_bank[OpndVs3] = bank_of(d_q.vs3[0], d_q.row);
-
-  // Assemble operands, replacing vs1 by the scalar for .vx, .vi and .vf forms
-  lg_row_data_t [NumOpnds-1:0] d_opnd;
+  // Replace vs1 by the scalar for .vx, .vi and .vf forms
   lg_row_data_t d_scalar;
   logic d_live;
 
-  for (genvar k = 0; k < NumOpnds; k++) begin : g_d_sel
-    assign d_opnd[k] = d_fresh_q[k] ? vrf_rd_data[d_bank[k]] : d_opnd_q[k];
-  end
-
   assign d_scalar = d_q.sew64 ? {LanesPerLg{d_q.scalar}} : {LgHalves{d_q.scalar[HalfW-1:0]}};
-  assign d_live = d_q.valid && is_live(
-      d_q.ctx, d_q.epoch, ctu_all_flush_i.valid, ctu_all_flush_i.ctx, ctu_all_epoch_i
-  );
+  assign d_live   = d_q.valid;
 
   // Execute
 
@@ -325,6 +147,8 @@ module sph_lane_group
   lg_row_data_t x_op1_q;
   lg_row_data_t x_vs2_q;
   lg_row_data_t x_vs3_q;
+  fma_in_t x_fma_q;
+  fma_in_t d_fma;
   logic x_live;
   logic x_alu;
 
@@ -344,6 +168,15 @@ module sph_lane_group
       x_vs2_q <= d_opnd[OpndVs2];
       x_vs3_q <= d_opnd[OpndVs3];
     end
+  end
+
+  // Map FP operations onto the FMA ahead of its first stage
+  assign d_fma = fma_map(
+      d_q.op, d_q.sew64, d_q.rd_vs1 ? d_opnd[OpndVs1] : d_scalar, d_opnd[OpndVs2], d_opnd[OpndVs3]
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (d_live && (d_q.fu == FuFma)) x_fma_q <= d_fma;
   end
 
   assign x_live = x_q.valid && is_live(
@@ -466,13 +299,10 @@ module sph_lane_group
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .in_valid_i(fma_start),
-      .op_i      (x_q.op),
       .sew64_i   (x_q.sew64),
       .rm_i      (x_q.frm),
       .active_i  (x_q.active),
-      .op1_i     (x_op1_q),
-      .vs2_i     (x_vs2_q),
-      .vs3_i     (x_vs3_q),
+      .fma_i     (x_fma_q),
       .result_o  (fma_result),
       .flags_o   (fma_flags)
   );
@@ -584,7 +414,7 @@ module sph_lane_group
   assign wb_live = wb_q.valid && is_live(
       wb_q.ctx, wb_q.epoch, ctu_all_flush_i.valid, ctu_all_flush_i.ctx, ctu_all_epoch_i
   );
-  assign wb_bank = bank_of(wb_q.vd[0], wb_q.row);
+  assign wb_bank = bank_of(wb_q.vd, wb_q.row);
 
   // Next cycle's arithmetic write, for the read-modify-write reservation
   logic  arith_next_valid;
@@ -593,13 +423,13 @@ module sph_lane_group
   always_comb begin
     if (x_q.valid && x_alu) begin
       arith_next_valid = 1'b1;
-      arith_next_bank  = bank_of(x_q.vd[0], x_q.row);
+      arith_next_bank  = bank_of(x_q.vd, x_q.row);
     end else if (mid_q[MidLast].valid) begin
       arith_next_valid = 1'b1;
-      arith_next_bank  = bank_of(mid_q[MidLast].vd[0], mid_q[MidLast].row);
+      arith_next_bank  = bank_of(mid_q[MidLast].vd, mid_q[MidLast].row);
     end else begin
       arith_next_valid = fma_q[FmaLast].valid;
-      arith_next_bank  = bank_of(fma_q[FmaLast].vd[0], fma_q[FmaLast].row);
+      arith_next_bank  = bank_of(fma_q[FmaLast].vd, fma_q[FmaLast].row);
     end
   end
 
@@ -623,19 +453,20 @@ module sph_lane_group
     end
   end
 
+  // Report a load's last row in a cycle without an arithmetic report
   always_comb begin
     done.valid = wb_live && wb_q.last;
     done.ctx = wb_q.ctx;
     done.epoch = wb_q.epoch;
     done.rob = wb_q.rob;
     done.fflags = acc_flags_d;
+    if (ld_done.valid) done = ld_done;
   end
 
   assign lg_ctu_done_o = done;
 
   // Load and cross-lane writes
 
-  ext_wr_t e0_q;
   ext_wr_t e0_d;
   ext_wr_t e1_q;
   ext_wr_t e1_d;
@@ -661,8 +492,8 @@ module sph_lane_group
   assign e1_live = e1_q.wr.valid && is_live(
       e1_q.wr.ctx, e1_q.wr.epoch, ctu_all_flush_i.valid, ctu_all_flush_i.ctx, ctu_all_epoch_i
   );
-  assign e0_bank = bank_of(e0_q.wr.preg[0], e0_q.wr.row);
-  assign e1_bank = bank_of(e1_q.wr.preg[0], e1_q.wr.row);
+  assign e0_bank = bank_of(e0_q.wr.preg, e0_q.wr.row);
+  assign e1_bank = bank_of(e1_q.wr.preg, e1_q.wr.row);
 
   for (genvar l = 0; l < LanesPerLg; l++) begin : g_ext_lane
     assign e0_lanes[l] = e0_q.wr.half_en[2*l] || e0_q.wr.half_en[2*l+1];
@@ -675,6 +506,7 @@ module sph_lane_group
   // The read claims next cycle's write port of the bank, so it waits while
   // an arithmetic result is about to be written there.
   assign e0_wr_go = e0_live && !e0_partial && !(wb_live && (wb_bank == e0_bank)) &&
+      !(ld_wr_want && (ld_wr_bank == e0_bank)) &&
       !(e1_live && (e1_bank == e0_bank)) && !(e1_live && e1_q.xlu && e0_q.xlu);
   assign e0_rd_go = e0_live && e0_partial && !xr_busy_e0 &&
       !(arith_next_valid && (arith_next_bank == e0_bank));
@@ -743,7 +575,7 @@ module sph_lane_group
   logic xr_ready;
 
   assign xr_ready = e0_free;
-  assign xr_bank = bank_of(xr_q.preg[0], xr_q.row);
+  assign xr_bank = bank_of(xr_q.preg, xr_q.row);
   assign xr_busy_e0 = xr_q.valid && (xr_bank == e0_bank);
 
   always_comb begin
@@ -772,131 +604,89 @@ module sph_lane_group
   assign lg_xlu_rdata_valid_o = xr_out_valid_q;
   assign lg_xlu_rdata_o = xr_out_data_q;
 
-  // Transfer rows
+  // Load rows
+  logic ld_ready;
+  logic [NumBanks-1:0] ld_rd_en;
+  bank_addr_t [NumBanks-1:0] ld_rd_addr;
+  logic [NumBanks-1:0] ld_wr_busy;
+  logic ld_wr_en;
+  bank_addr_t ld_wr_addr;
+  logic ld_evt_free;
+  row_evt_t ld_evt;
+  logic [NumCtx-1:0] ld_stale;
+  logic [NumBanks-1:0] base_busy;
 
-  lg_xfer_t xf_skid_q;
-  lg_xfer_t xf_skid_d;
-  logic xf_skid_en;
-  logic xf_accept;
-  logic xf_in_live;
-  logic xf_skid_live;
-  lg_xfer_t t_q;
-  lg_xfer_t t_d;
-  logic t_en;
-  logic t_live;
-  logic t_go;
-  logic t_take;
-  bank_t t_bank;
-  lg_xfer_t t2_q;
-  lg_xfer_t t2_d;
-  xfer_data_t xfer_q;
-  xfer_data_t xfer_d;
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      ld_wr_busy[b] = (wb_live && (wb_bank == bank_t'(b))) || (e1_live && (e1_bank == bank_t'(b)));
+    end
+  end
 
-  logic xf_ready;
+  assign ld_evt_free = !(e1_live && e1_q.xlu) && !(e0_wr_go && e0_q.xlu);
 
-  assign xf_ready = !xf_skid_q.valid;
-  assign xf_accept = rs_lg_xfer_i.valid && xf_ready;
-  assign xf_in_live = is_live(
-      rs_lg_xfer_i.ctx,
-      rs_lg_xfer_i.epoch,
-      ctu_all_flush_i.valid,
-      ctu_all_flush_i.ctx,
-      ctu_all_epoch_i
+  sph_lg_load_row u_load_row (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_valid_i(ctu_all_flush_i.valid),
+      .flush_ctx_i  (ctu_all_flush_i.ctx),
+      .epochs_i     (ctu_all_epoch_i),
+      .step_i       (rs_lg_load_i),
+      .step_ready_o (ld_ready),
+      .hold_valid_i (e0_q.wr.valid),
+      .hold_preg_i  (e0_q.wr.preg),
+      .hold_row_i   (e0_q.wr.row),
+      .rd_busy_i    (base_busy),
+      .rd_en_o      (ld_rd_en),
+      .rd_addr_o    (ld_rd_addr),
+      .rd_data_i    (vrf_rd_data),
+      .wr_busy_i    (ld_wr_busy),
+      .wr_want_o    (ld_wr_want),
+      .wr_en_o      (ld_wr_en),
+      .wr_bank_o    (ld_wr_bank),
+      .wr_addr_o    (ld_wr_addr),
+      .wr_data_o    (ld_wr_data),
+      .evt_free_i   (ld_evt_free),
+      .done_busy_i  (wb_live && wb_q.last),
+      .evt_o        (ld_evt),
+      .done_o       (ld_done),
+      .stale_o      (ld_stale)
   );
-  assign xf_skid_live = xf_skid_q.valid && is_live(
-      xf_skid_q.ctx, xf_skid_q.epoch, ctu_all_flush_i.valid, ctu_all_flush_i.ctx, ctu_all_epoch_i
-  );
-  assign t_live = t_q.valid && is_live(
-      t_q.ctx, t_q.epoch, ctu_all_flush_i.valid, ctu_all_flush_i.ctx, ctu_all_epoch_i
-  );
-  assign t_take = !t_q.valid || !t_live || t_go;
-  assign t_bank = bank_of(t_q.src[0], t_q.row);
-
-  always_comb begin
-    xf_skid_d  = xf_skid_q;
-    xf_skid_en = 1'b0;
-    if (xf_skid_q.valid && (t_take || !xf_skid_live)) begin
-      xf_skid_d.valid = 1'b0;
-      xf_skid_en = 1'b1;
-    end
-    if (xf_accept && !t_take) begin
-      xf_skid_d = rs_lg_xfer_i;
-      xf_skid_d.valid = xf_in_live;
-      xf_skid_en = 1'b1;
-    end
-  end
-
-  always_comb begin
-    t_d  = t_q;
-    t_en = t_take;
-    if (xf_skid_live) begin
-      t_d = xf_skid_q;
-    end else if (xf_accept) begin
-      t_d = rs_lg_xfer_i;
-      t_d.valid = xf_in_live;
-    end else begin
-      t_d.valid = 1'b0;
-    end
-  end
-
-  always_comb begin
-    t2_d = t_q;
-    t2_d.valid = t_go;
-  end
-
-  always_comb begin
-    xfer_d.valid = t2_q.valid &&
-        is_live(t2_q.ctx, t2_q.epoch, ctu_all_flush_i.valid, ctu_all_flush_i.ctx, ctu_all_epoch_i);
-    xfer_d.ctx = t2_q.ctx;
-    xfer_d.epoch = t2_q.epoch;
-    xfer_d.rob = t2_q.rob;
-    xfer_d.kind = t2_q.kind;
-    xfer_d.row = t2_q.row;
-    xfer_d.last = t2_q.last;
-    xfer_d.data = vrf_rd_data[bank_of(t2_q.src[0], t2_q.row)];
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      xf_skid_q <= '0;
-      t_q <= '0;
-      t2_q <= '0;
-      xfer_q <= '0;
-    end else begin
-      if (xf_skid_en) xf_skid_q <= xf_skid_d;
-      if (t_en) t_q <= t_d;
-      t2_q <= t2_d;
-      if (xfer_d.valid || xfer_q.valid) xfer_q <= xfer_d;
-    end
-  end
-
-  always_comb begin
-    lg_lsq_xfer_o = xfer_q;
-    lg_lsq_xfer_o.valid = xfer_q.valid && is_live(xfer_q.ctx, xfer_q.epoch, ctu_all_flush_i.valid,
-                                                  ctu_all_flush_i.ctx, ctu_all_epoch_i);
-  end
 
   // Bank read arbitration
 
-  // Priority is cross-lane read, read-modify-write, then the collector and the
-  // transfer row, which take turns after a conflict. A read of a word that a
-  // pending load write still holds waits for the write.
-  logic [NumBanks-1:0] base_busy;
-  logic [NumBanks-1:0] c_busy;
-  logic [NumBanks-1:0] c_bank_used;
-  bank_addr_t [NumBanks-1:0] c_bank_addr;
-  logic [NumOpnds-1:0] c_req;
-  logic t_req;
-  logic t_first_q;
-  logic t_first_d;
-  logic t_pri_go;
-  logic e0_holds_t;
+  // Transfer rows
+  logic xf_ready;
+  logic [NumBanks-1:0] t_first;
+  logic t_go;
+  bank_t t_bank;
+  bank_addr_t t_addr;
+  logic [NumCtx-1:0] t_stale;
 
-  function automatic logic e0_holds(logic e0_valid, preg_t e0_preg, row_t e0_row, preg_t preg,
-                                    row_t row);
-    return e0_valid && (e0_preg == preg) && (e0_row == row);
-  endfunction
+  sph_lg_xfer u_xfer (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_valid_i(ctu_all_flush_i.valid),
+      .flush_ctx_i  (ctu_all_flush_i.ctx),
+      .epochs_i     (ctu_all_epoch_i),
+      .step_i       (rs_lg_xfer_i),
+      .step_ready_o (xf_ready),
+      .hold_valid_i (e0_q.wr.valid),
+      .hold_preg_i  (e0_q.wr.preg),
+      .hold_row_i   (e0_q.wr.row),
+      .rd_busy_i    (base_busy | ld_rd_en),
+      .rd_taken_i   (c_bank_used),
+      .rd_first_o   (t_first),
+      .rd_en_o      (t_go),
+      .rd_bank_o    (t_bank),
+      .rd_addr_o    (t_addr),
+      .rd_data_i    (vrf_rd_data),
+      .xfer_o       (lg_lsq_xfer_o),
+      .stale_o      (t_stale)
+  );
 
+  // Priority is cross-lane read, read-modify-write, partial load rows, then
+  // the collector and the transfer row, which take turns after a conflict. A
+  // read of a word that a pending load write still holds waits for the write.
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
       base_busy[b] = (xr_q.valid && (xr_bank == bank_t'(b))) ||
@@ -904,48 +694,7 @@ module sph_lane_group
     end
   end
 
-  for (genvar k = 0; k < NumOpnds; k++) begin : g_req
-    assign c_req[k] = c_live && c_need_q[k] && !e0_holds(
-        e0_q.wr.valid, e0_q.wr.preg, e0_q.wr.row, c_preg[k], c_q.row
-    );
-  end
-
-  assign e0_holds_t = e0_holds(e0_q.wr.valid, e0_q.wr.preg, e0_q.wr.row, t_q.src, t_q.row);
-  assign t_req = t_live && !e0_holds_t;
-  assign t_pri_go = t_req && !base_busy[t_bank];
-
-  always_comb begin
-    for (int b = 0; b < NumBanks; b++) begin
-      c_busy[b] = base_busy[b] || (t_first_q && t_pri_go && (t_bank == bank_t'(b)));
-    end
-  end
-
-  // Grant each operand whose bank is free, sharing a read between operands of one word
-  always_comb begin
-    c_served = '0;
-    c_bank_used = '0;
-    c_bank_addr = '0;
-    for (int k = 0; k < NumOpnds; k++) begin
-      logic blocked;
-      blocked = c_busy[c_bank[k]];
-      for (int j = 0; j < k; j++) begin
-        if (c_req[j] && (c_bank[j] == c_bank[k]) && (c_addr[j] != c_addr[k])) blocked = 1'b1;
-      end
-      if (c_req[k] && !blocked) begin
-        c_served[k] = 1'b1;
-        c_bank_used[c_bank[k]] = 1'b1;
-        c_bank_addr[c_bank[k]] = c_addr[k];
-      end
-    end
-  end
-
-  assign t_go = t_first_q ? t_pri_go : (t_pri_go && !c_bank_used[t_bank]);
-  assign t_first_d = t_req && !t_go;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) t_first_q <= 1'b0;
-    else t_first_q <= t_first_d;
-  end
+  assign c_busy = base_busy | ld_rd_en | t_first;
 
   // Drive the read ports
   always_comb begin
@@ -958,11 +707,14 @@ module sph_lane_group
       end else if (e0_rd_go && (e0_bank == bank_t'(b))) begin
         vrf_rd_en[b]   = 1'b1;
         vrf_rd_addr[b] = addr_of(e0_q.wr.preg);
+      end else if (ld_rd_en[b]) begin
+        vrf_rd_en[b]   = 1'b1;
+        vrf_rd_addr[b] = ld_rd_addr[b];
       end else if (c_bank_used[b]) begin
         vrf_rd_en[b] = 1'b1;
       end else if (t_go && (t_bank == bank_t'(b))) begin
         vrf_rd_en[b]   = 1'b1;
-        vrf_rd_addr[b] = addr_of(t_q.src);
+        vrf_rd_addr[b] = t_addr;
       end
     end
   end
@@ -979,6 +731,10 @@ module sph_lane_group
         vrf_wr_en[b]   = e1_lanes;
         vrf_wr_addr[b] = addr_of(e1_q.wr.preg);
         vrf_wr_data[b] = e1_data;
+      end else if (ld_wr_en && (ld_wr_bank == bank_t'(b))) begin
+        vrf_wr_en[b]   = '1;
+        vrf_wr_addr[b] = ld_wr_addr;
+        vrf_wr_data[b] = ld_wr_data;
       end else if (e0_wr_go && (e0_bank == bank_t'(b))) begin
         vrf_wr_en[b]   = e0_lanes;
         vrf_wr_addr[b] = addr_of(e0_q.wr.preg);
@@ -1004,6 +760,8 @@ module sph_lane_group
       evt[1].row   = e1_q.wr.row;
     end else if (e0_wr_go && e0_q.xlu) begin
       evt[1].valid = 1'b1;
+    end else if (ld_evt.valid) begin
+      evt[1] = ld_evt;
     end
   end
 
@@ -1021,6 +779,7 @@ module sph_lane_group
   // and every port can accept one in the first cycle after it
   assign lg_rs_op_ready_o = rst_ni && op_ready;
   assign lg_rs_xfer_ready_o = rst_ni && xf_ready;
+  assign lg_rs_load_ready_o = rst_ni && ld_ready;
   assign lg_lsq_wr_ready_o = rst_ni && lsq_wr_ready;
   assign lg_xlu_wr_ready_o = rst_ni && xlu_wr_ready;
   assign lg_xlu_rd_ready_o = rst_ni && xr_ready;
@@ -1030,11 +789,23 @@ module sph_lane_group
 
   logic unused_inputs;
 
-  assign unused_inputs  = ^ctu_all_flush_i;
+  assign unused_inputs = ^ctu_all_flush_i;
 
-  // Work of an older epoch held for the context
-  // Every stage compares its epoch with the context's current one and drops a mismatch, so no
-  // write or report of a flushed row leaves the pipeline.
-  assign lg_ctu_stale_o = '0;
+  // Raise stale while any stage holds a row of an older epoch
+  always_comb begin
+    lg_ctu_stale_o = c_stale;
+    lg_ctu_stale_o |= stale_of(x_q.valid, x_q.ctx, x_q.epoch, ctu_all_epoch_i);
+    for (int s = 0; s < MidStages; s++) begin
+      lg_ctu_stale_o |= stale_of(mid_q[s].valid, mid_q[s].ctx, mid_q[s].epoch, ctu_all_epoch_i);
+    end
+    for (int s = 0; s < FmaStages; s++) begin
+      lg_ctu_stale_o |= stale_of(fma_q[s].valid, fma_q[s].ctx, fma_q[s].epoch, ctu_all_epoch_i);
+    end
+    lg_ctu_stale_o |= stale_of(wb_q.valid, wb_q.ctx, wb_q.epoch, ctu_all_epoch_i);
+    lg_ctu_stale_o |= stale_of(e0_q.wr.valid, e0_q.wr.ctx, e0_q.wr.epoch, ctu_all_epoch_i);
+    lg_ctu_stale_o |= stale_of(e1_q.wr.valid, e1_q.wr.ctx, e1_q.wr.epoch, ctu_all_epoch_i);
+    lg_ctu_stale_o |= t_stale;
+    lg_ctu_stale_o |= ld_stale;
+  end
 
 endmodule
