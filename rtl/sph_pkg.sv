@@ -38,6 +38,7 @@ package sph_pkg;
   localparam int RobEntries = 32;
   localparam int IqEntries = 16;
   localparam int SorterWidth = 16;
+  localparam int IdxJobSlots = 2;
   localparam int MoqEntries = 16;
   localparam int XluJobsPerCtx = 1;
 
@@ -297,6 +298,7 @@ package sph_pkg;
     logic store;
     mem_mode_e mode;
     logic eew64;
+    logic idx64;
     logic sew64;
     addr_t base;
     xlen_t stride;

@@ -21,6 +21,7 @@ module sph_rs_bank
     input logic       [NumPregs-1:0][RowsPerReg-1:0] lg_rs_ready_i,
     input row_evt_t   [         1:0]                 lg_rs_evt_i,
     input row_post_t                                 lsq_rs_post_i,
+    input logic       [  NumCtx-1:0]                 lsq_rs_idx_free_i,
     input mask_dist_t                                xlu_all_mask_i,
 
     // Row steps
@@ -79,6 +80,30 @@ module sph_rs_bank
   lg_xfer_t xfer_d;
   logic xfer_flush;
 
+  // Index walk of indexed loads
+  localparam int IdxSeqW = $clog2(RsEntries) + 1;
+  localparam int IdxCreditW = $clog2(IdxJobSlots + 1);
+  typedef logic [IdxSeqW-1:0] idx_seq_t;
+
+  logic [RsEntries-1:0] idx_pend_q;
+  idx_seq_t [RsEntries-1:0] idx_seq_q;
+  logic [RsEntries-1:0][2:0] idx_step_q;
+  logic [RsEntries-1:0][3:0] idx_rows_q;
+  row_t [RsEntries-1:0] idx_first_q;
+  preg_t [RsEntries-1:0][1:0] idx_src_q;
+  logic [RsEntries-1:0][1:0][RowsPerReg-1:0] idx_ready_q;
+  idx_seq_t [NumCtx-1:0] idx_disp_seq_q;
+  idx_seq_t [NumCtx-1:0] idx_walk_seq_q;
+  logic [NumCtx-1:0][IdxCreditW-1:0] idx_credit_q;
+  logic [RsEntries-1:0] idx_eligible;
+  logic [RsEntries-1:0] idx_pick;
+  logic [RsEntries-1:0][2:0] idx_pos;
+  logic idx_take;
+  preg_t idx_pick_src;
+  row_t idx_pick_row;
+  logic idx_pick_last;
+  logic idx_pick_first;
+
   // Fields read by other receivers of the micro-op and the flush
   logic unused_inputs;
   assign unused_inputs = ^{
@@ -86,11 +111,6 @@ module sph_rs_bank
     issue_all_uop_i.vd_valid,
     issue_all_uop_i.v0,
     issue_all_uop_i.moq,
-    issue_all_uop_i.idx_valid,
-    issue_all_uop_i.idx0,
-    issue_all_uop_i.idx1,
-    issue_all_uop_i.idx_first_row,
-    issue_all_uop_i.idx_rows,
     ctu_all_flush_i.vtype,
     ctu_all_flush_i.vill,
     ctu_all_flush_i.vl,
@@ -253,9 +273,127 @@ module sph_rs_bank
 
     assign entry_ctx[i] = entry_info[i].ctx;
     assign path_req[PathOp][i] = entry_eligible[i] && (entry_info[i].kind != KindStore);
-    assign path_req[PathXfer][i] = entry_eligible[i] && (entry_info[i].kind == KindStore);
+    assign path_req[PathXfer][i] = (entry_eligible[i] && (entry_info[i].kind == KindStore))
+        || idx_eligible[i];
     assign entry_issue[i] = (path_pick[PathOp][i] && path_advance[PathOp])
-        || (path_pick[PathXfer][i] && path_advance[PathXfer]);
+        || (path_pick[PathXfer][i] && path_advance[PathXfer] && !idx_pend_q[i]);
+  end
+
+  // Check the index row that the next step reads
+  // Index steps of a context go out in dispatch order and a job starts only on a free slot of
+  // the load-store queue, because the queue buffers two jobs per context.
+  always_comb begin
+    for (int i = 0; i < RsEntries; i++) begin
+      logic [3:0] pos;
+      logic second;
+      logic credit_ok;
+      pos = 4'(idx_first_q[i]) + 4'(idx_step_q[i]);
+      second = (pos >= 4'(RowsPerReg));
+      idx_pos[i] = 3'(pos);
+      credit_ok = (idx_step_q[i] != '0) || (idx_credit_q[entry_ctx[i]] != '0);
+      idx_eligible[i] = entry_valid[i] && idx_pend_q[i]
+          && (idx_seq_q[i] == idx_walk_seq_q[entry_ctx[i]]) && credit_ok
+          && idx_ready_q[i][second][row_t'(pos)];
+      idx_pick[i] = path_pick[PathXfer][i] && idx_pend_q[i];
+    end
+  end
+
+  assign idx_take = |idx_pick && path_advance[PathXfer];
+
+  always_comb begin
+    idx_pick_src   = '0;
+    idx_pick_row   = '0;
+    idx_pick_last  = 1'b0;
+    idx_pick_first = 1'b0;
+    for (int i = 0; i < RsEntries; i++) begin
+      if (idx_pick[i]) begin
+        idx_pick_first = (idx_step_q[i] == '0);
+        idx_pick_src   = idx_src_q[i][idx_pos[i]>=3'(RowsPerReg)];
+        idx_pick_row   = row_t'(idx_pos[i]);
+        idx_pick_last  = ({1'b0, idx_step_q[i]} + 4'd1 == idx_rows_q[i]);
+      end
+    end
+  end
+
+  // Index walk state per entry
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idx_pend_q  <= '0;
+      idx_seq_q   <= '0;
+      idx_step_q  <= '0;
+      idx_rows_q  <= '0;
+      idx_first_q <= '0;
+      idx_src_q   <= '0;
+      idx_ready_q <= '0;
+    end else begin
+      for (int i = 0; i < RsEntries; i++) begin
+        if (entry_alloc[i]) begin
+          idx_pend_q[i] <= issue_all_uop_i.idx_valid;
+          idx_seq_q[i] <= idx_disp_seq_q[issue_all_uop_i.ctx];
+          idx_step_q[i] <= '0;
+          idx_rows_q[i] <= issue_all_uop_i.idx_rows;
+          idx_first_q[i] <= issue_all_uop_i.idx_first_row;
+          idx_src_q[i][0] <= issue_all_uop_i.idx0;
+          idx_src_q[i][1] <= issue_all_uop_i.idx1;
+          for (int k = 0; k < 2; k++) begin
+            preg_t src;
+            src = (k == 1) ? issue_all_uop_i.idx1 : issue_all_uop_i.idx0;
+            for (int r = 0; r < RowsPerReg; r++) begin
+              idx_ready_q[i][k][r] <= lg_rs_ready_i[src][r];
+              for (int e = 0; e < 2; e++) begin
+                if (lg_rs_evt_i[e].valid && (lg_rs_evt_i[e].preg == src)
+                    && (lg_rs_evt_i[e].row == row_t'(r))) begin
+                  idx_ready_q[i][k][r] <= 1'b1;
+                end
+              end
+            end
+          end
+        end else if (idx_pend_q[i]) begin
+          for (int k = 0; k < 2; k++) begin
+            for (int e = 0; e < 2; e++) begin
+              if (lg_rs_evt_i[e].valid && (lg_rs_evt_i[e].preg == idx_src_q[i][k])) begin
+                idx_ready_q[i][k][lg_rs_evt_i[e].row] <= 1'b1;
+              end
+            end
+          end
+          if (idx_pick[i] && path_advance[PathXfer]) begin
+            idx_step_q[i] <= idx_step_q[i] + 3'd1;
+            if (idx_pick_last) idx_pend_q[i] <= 1'b0;
+          end
+          if (!entry_valid[i]) idx_pend_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Index job order and slot credit per context
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idx_disp_seq_q <= '0;
+      idx_walk_seq_q <= '0;
+      for (int c = 0; c < NumCtx; c++) idx_credit_q[c] <= IdxCreditW'(IdxJobSlots);
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        logic [IdxCreditW-1:0] credit;
+        credit = idx_credit_q[c];
+        if (lsq_rs_idx_free_i[c]) credit = credit + 1'b1;
+        if (idx_take && idx_pick_first && (pick_info[PathXfer].ctx == ctx_t'(c))) begin
+          credit = credit - 1'b1;
+        end
+        idx_credit_q[c] <= credit;
+        if (dispatch && issue_all_uop_i.idx_valid && (issue_all_uop_i.ctx == ctx_t'(c))) begin
+          idx_disp_seq_q[c] <= idx_disp_seq_q[c] + 1'b1;
+        end
+        if (idx_take && idx_pick_last && (pick_info[PathXfer].ctx == ctx_t'(c))) begin
+          idx_walk_seq_q[c] <= idx_walk_seq_q[c] + 1'b1;
+        end
+        if (ctu_all_flush_i.valid && (ctu_all_flush_i.ctx == ctx_t'(c))) begin
+          idx_disp_seq_q[c] <= '0;
+          idx_walk_seq_q[c] <= '0;
+          idx_credit_q[c]   <= IdxCreditW'(IdxJobSlots);
+        end
+      end
+    end
   end
 
   sph_rs_age #(
@@ -299,7 +437,7 @@ module sph_rs_bank
     end
 
     assign path_free[p] = path_pick_valid[p] && path_advance[p]
-        && (pick_row[p] == row_t'(RowsPerReg - 1));
+        && (pick_row[p] == row_t'(RowsPerReg - 1)) && ((p == PathOp) || !(|idx_pick));
     assign path_free_ctx[p] = pick_info[p].ctx;
   end
 
@@ -354,7 +492,7 @@ module sph_rs_bank
     op_d.active = pick_active;
   end
 
-  // Form the store transfer step
+  // Form the store or index transfer step
   always_comb begin
     xfer_d.valid = 1'b1;
     xfer_d.ctx   = pick_info[PathXfer].ctx;
@@ -364,6 +502,12 @@ module sph_rs_bank
     xfer_d.src   = pick_info[PathXfer].src[SrcVs3];
     xfer_d.row   = pick_row[PathXfer];
     xfer_d.last  = (pick_row[PathXfer] == row_t'(RowsPerReg - 1));
+    if (|idx_pick) begin
+      xfer_d.kind = XferIndex;
+      xfer_d.src  = idx_pick_src;
+      xfer_d.row  = idx_pick_row;
+      xfer_d.last = idx_pick_last;
+    end
   end
 
   // Refill each output register when it empties, is taken or is flushed

@@ -87,6 +87,7 @@ module sph_vpu
   vrf_wr_t [NumLg-1:0] lsq_lg_wr;
   logic [NumLg-1:0] lg_lsq_wr_ready;
   row_post_t [NumLg-1:0] lsq_rs_post;
+  logic [NumCtx-1:0] lsq_rs_idx_free;
   vrf_rd_t xlu_lg_rd;
   logic [NumLg-1:0] lg_xlu_rd_ready;
   logic [NumLg-1:0] lg_xlu_rdata_valid;
@@ -161,6 +162,7 @@ module sph_vpu
         .lg_rs_ready_i     (lg_all_ready[g]),
         .lg_rs_evt_i       (lg_rs_evt[g]),
         .lsq_rs_post_i     (lsq_rs_post[g]),
+        .lsq_rs_idx_free_i (lsq_rs_idx_free),
         .xlu_all_mask_i    (xlu_all_mask),
         .rs_lg_op_o        (rs_lg_op[g]),
         .lg_rs_op_ready_i  (lg_rs_op_ready[g]),
@@ -252,6 +254,7 @@ module sph_vpu
       .lsq_lg_wr_o           (lsq_lg_wr),
       .lg_lsq_wr_ready_i     (lg_lsq_wr_ready),
       .lsq_rs_post_o         (lsq_rs_post),
+      .lsq_rs_idx_free_o     (lsq_rs_idx_free),
       .xlu_all_mask_i        (xlu_all_mask),
       .lsq_isc_valid_o       (lsq_isc_valid),
       .lsq_isc_o             (lsq_isc),
