@@ -25,11 +25,12 @@ module sph_lsq
     output store_err_t lsq_all_store_err_o,
 
     // Lane groups
-    input  xfer_data_t [NumLg-1:0] lg_lsq_xfer_i,
-    output vrf_wr_t    [NumLg-1:0] lsq_lg_wr_o,
-    input  logic       [NumLg-1:0] lg_lsq_wr_ready_i,
-    output row_post_t  [NumLg-1:0] lsq_rs_post_o,
-    input  mask_dist_t             xlu_all_mask_i,
+    input  xfer_data_t [ NumLg-1:0] lg_lsq_xfer_i,
+    output vrf_wr_t    [ NumLg-1:0] lsq_lg_wr_o,
+    input  logic       [ NumLg-1:0] lg_lsq_wr_ready_i,
+    output row_post_t  [ NumLg-1:0] lsq_rs_post_o,
+    output logic       [NumCtx-1:0] lsq_rs_idx_free_o,
+    input  mask_dist_t              xlu_all_mask_i,
 
     // Sorter
     output logic     lsq_isc_valid_o,
@@ -102,6 +103,27 @@ module sph_lsq
   logic [CtxIdxW-1:0] sort_last_q;
   logic sort_found;
   logic [CtxIdxW-1:0] sort_sel;
+  logic sort_idx;
+  logic sort_idx_last_q;
+
+  // Indexed groups
+  logic [NumCtx-1:0] idx_start;
+  moq_idx_t [NumCtx-1:0] idx_start_moq;
+  mem_desc_t [NumCtx-1:0] idx_start_desc;
+  logic [NumCtx-1:0][SortCntW-1:0] idx_held;
+  logic [NumCtx-1:0] idx_busy;
+  uop_idx_t [NumCtx-1:0] idx_uop;
+  logic [NumCtx-1:0] idx_done;
+  logic idx_grp_valid;
+  isc_in_t idx_grp;
+  logic idx_grp_ready;
+  logic [NumCtx-1:0] idx_sent;
+  moq_idx_t idx_sent_moq;
+  uop_idx_t idx_sent_uop;
+  logic [NumCtx-1:0] idx_fault;
+  moq_idx_t idx_fault_moq;
+  vl_t idx_fault_elem;
+  logic idx_fault_mis;
 
   // Read ports
   logic [NumPorts-1:0][NumCtx-1:0] port_req_valid;
@@ -199,6 +221,13 @@ module sph_lsq
         .srt_cnt_valid_i (srt_cnt_valid[c]),
         .srt_cnt_moq_i   (srt_cnt_moq[c]),
         .srt_cnt_uop_i   (srt_cnt_uop[c]),
+        .idx_sent_i      (idx_sent[c]),
+        .idx_sent_moq_i  (idx_sent_moq),
+        .idx_sent_uop_i  (idx_sent_uop),
+        .idx_fault_i     (idx_fault[c]),
+        .idx_fault_moq_i (idx_fault_moq),
+        .idx_fault_elem_i(idx_fault_elem),
+        .idx_fault_mis_i (idx_fault_mis),
         .look_moq_i      (ctx_look_moq[c]),
         .look_uop_i      (ctx_look_uop[c]),
         .look_info_o     (ctx_look_info[c]),
@@ -253,12 +282,20 @@ module sph_lsq
         .srt_cnt_valid_o(srt_cnt_valid[c]),
         .srt_cnt_moq_o  (srt_cnt_moq[c]),
         .srt_cnt_uop_o  (srt_cnt_uop[c]),
+        .idx_start_o    (idx_start[c]),
+        .idx_held_o     (idx_held[c]),
+        .idx_busy_i     (idx_busy[c]),
+        .idx_uop_i      (idx_uop[c]),
+        .idx_done_i     (idx_done[c]),
+        .idx_sent_i     (idx_sent[c]),
         .req_valid_o    (req_valid[c]),
         .req_o          (req[c]),
         .req_ready_i    (req_ready[c])
     );
 
-    assign grp_ready[c] = isc_lsq_ready_i && sort_found && (sort_sel == CtxIdxW'(c));
+    assign grp_ready[c] = isc_lsq_ready_i && sort_found && !sort_idx && (sort_sel == CtxIdxW'(c));
+    assign idx_start_moq[c] = ag_ptr[c][MoqW-1:0];
+    assign idx_start_desc[c] = moq_desc[c][ag_ptr[c][MoqW-1:0]];
     assign srt_valid[c] = isc_lsq_valid_i && (isc_lsq_i.ctx == ctx_t'(c)) && !ctx_flush[c];
 
     for (genvar p = 0; p < NumPorts; p++) begin : gen_link
@@ -329,6 +366,33 @@ module sph_lsq
         .err_o       (wr_err[p])
     );
   end
+
+  sph_lsq_rdidx u_rdidx (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_i       (cfg_all_ctx_i),
+      .epoch_i     (ctu_all_epoch_i),
+      .flush_i     (ctx_flush),
+      .xfer_i      (lg_lsq_xfer_i),
+      .idx_free_o  (lsq_rs_idx_free_o),
+      .start_i     (idx_start),
+      .start_moq_i (idx_start_moq),
+      .start_desc_i(idx_start_desc),
+      .held_i      (idx_held),
+      .busy_o      (idx_busy),
+      .uop_o       (idx_uop),
+      .done_o      (idx_done),
+      .grp_valid_o (idx_grp_valid),
+      .grp_o       (idx_grp),
+      .grp_ready_i (idx_grp_ready),
+      .sent_o      (idx_sent),
+      .sent_moq_o  (idx_sent_moq),
+      .sent_uop_o  (idx_sent_uop),
+      .fault_o     (idx_fault),
+      .fault_moq_o (idx_fault_moq),
+      .fault_elem_o(idx_fault_elem),
+      .fault_mis_o (idx_fault_mis)
+  );
 
   sph_lsq_xbar u_xbar (
       .clk_i       (clk_i),
@@ -464,12 +528,20 @@ module sph_lsq
     end
   end
 
+  // Take indexed and strided groups in turn when both wait
+  assign sort_idx = idx_grp_valid && (!sort_found || !sort_idx_last_q);
+  assign idx_grp_ready = isc_lsq_ready_i && sort_idx;
+
   always_comb begin
-    lsq_isc_o = grp[sort_sel];
-    lsq_isc_o.ctx = ctx_t'(sort_sel);
+    if (sort_idx) begin
+      lsq_isc_o = idx_grp;
+    end else begin
+      lsq_isc_o = grp[sort_sel];
+      lsq_isc_o.ctx = ctx_t'(sort_sel);
+    end
   end
 
-  assign lsq_isc_valid_o = sort_found;
+  assign lsq_isc_valid_o = sort_found || idx_grp_valid;
 
   // The buffers behind the sorter always have room, so sorted groups never wait
   assign lsq_isc_ready_o = 1'b1;
@@ -477,8 +549,10 @@ module sph_lsq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sort_last_q <= CtxIdxW'(NumCtx - 1);
+      sort_idx_last_q <= 1'b0;
     end else if (lsq_isc_valid_o && isc_lsq_ready_i) begin
-      sort_last_q <= sort_sel;
+      if (!sort_idx) sort_last_q <= sort_sel;
+      sort_idx_last_q <= sort_idx;
     end
   end
 

@@ -42,6 +42,14 @@ module sph_lsq_agen
     output moq_idx_t srt_cnt_moq_o,
     output uop_idx_t srt_cnt_uop_o,
 
+    // Indexed entries
+    output logic                    idx_start_o,
+    output logic     [SortCntW-1:0] idx_held_o,
+    input  logic                    idx_busy_i,
+    input  uop_idx_t                idx_uop_i,
+    input  logic                    idx_done_i,
+    input  logic                    idx_sent_i,
+
     // Read requests
     output logic    [NumPorts-1:0] req_valid_o,
     output rd_req_t                req_o,
@@ -57,7 +65,8 @@ module sph_lsq_agen
     AgScale,
     AgStart,
     AgElem,
-    AgSend
+    AgSend,
+    AgIndex
   } ag_state_e;
 
   localparam int LineOffsetW = $clog2(LineBytes);
@@ -65,7 +74,6 @@ module sph_lsq_agen
   localparam int BufPtrW = $clog2(SortBufDepth);
 
   typedef logic [AddrW-1:LineOffsetW] line_addr_t;
-  typedef logic [SorterWidth-1:0] group_mask_t;
 
   // Sorted group waiting for its line requests
   typedef struct packed {
@@ -93,13 +101,14 @@ module sph_lsq_agen
   logic grp_last_q;
   sorted_t [SortBufDepth-1:0] buf_q;
   logic [BufPtrW:0] buf_count_q;
-  logic [BufPtrW:0] held_q;
+  logic [SortCntW-1:0] held_q;
   logic [BufPtrW-1:0] buf_rd_q;
   logic [BufPtrW-1:0] buf_wr_q;
 
   moq_idx_t idx;
   mem_desc_t desc;
   logic is_load;
+  logic is_indexed;
   int elem_log;
   int shift;
   logic emit;
@@ -111,6 +120,12 @@ module sph_lsq_agen
   assign idx = ptr_q[MoqW-1:0];
   assign desc = ent_desc_i[idx];
   assign is_load = !desc.store && (desc.mode != MemFence);
+  assign is_indexed = (desc.mode == MemIdxOrd) || (desc.mode == MemIdxUnord);
+
+  // Hand an indexed entry to the index reader
+  assign idx_start_o = (state_q == AgIdle) && (ptr_q != tail_i) && ent_ready_i[idx] && is_load
+      && !ent_blocked_i[idx] && is_indexed && !flush_i;
+  assign idx_held_o = held_q;
   assign shift = desc.eew64 ? 3 : 2;
   assign elem_log = RegLog - shift;
   assign body_hi = (ent_wf_i[idx] < desc.vl) ? ent_wf_i[idx] : desc.vl;
@@ -225,6 +240,7 @@ module sph_lsq_agen
       req_o.mapped = 1'b1;
       req_o.elem = vl_t'({buf_head.block, line_lo});
       req_o.count_m1 = line_hi - line_lo;
+      req_o.members = line_kmask;
       req_o.words = buf_head.words;
       port = (NumPorts > 1) ? PortW'(buf_head.line[line_sel][8]) : '0;
     end else begin
@@ -255,6 +271,7 @@ module sph_lsq_agen
     unique case (state_q)
       AgElem:  ag_uop_o = elem_uop;
       AgSend:  ag_uop_o = grp_uop_q;
+      AgIndex: ag_uop_o = idx_uop_i;
       default: ag_uop_o = uop_q;
     endcase
   end
@@ -309,7 +326,7 @@ module sph_lsq_agen
     end else if (flush_i) begin
       held_q <= '0;
     end else begin
-      held_q <= held_q + (BufPtrW + 1)'(grp_emit) - (BufPtrW + 1)'(srt_pop);
+      held_q <= held_q + SortCntW'(grp_emit) + SortCntW'(idx_sent_i) - SortCntW'(srt_pop);
     end
   end
 
@@ -366,6 +383,8 @@ module sph_lsq_agen
               uop_q <= '0;
               if (desc.mode == MemUnit) begin
                 if (held_q == '0) state_q <= AgSetup;
+              end else if (is_indexed) begin
+                state_q <= AgIndex;
               end else begin
                 bound_q <= cfg_i.win_bound - (desc.eew64 ? addr_t'(8) : addr_t'(4));
                 elem_q  <= desc.vstart;
@@ -454,6 +473,14 @@ module sph_lsq_agen
           end
         end
 
+        // Indexed groups come from the index reader
+        AgIndex: begin
+          if (idx_done_i) begin
+            ptr_q   <= ptr_q + 1'b1;
+            state_q <= AgIdle;
+          end
+        end
+
         default: state_q <= AgIdle;
       endcase
     end
@@ -461,6 +488,6 @@ module sph_lsq_agen
 
   // Fields that address generation does not read
   logic unused_fields;
-  assign unused_fields = ^{cfg_i, desc, srt_i, srt_tag.spare};
+  assign unused_fields = ^{cfg_i, desc, srt_i, srt_tag.spare, idx_busy_i};
 
 endmodule

@@ -43,6 +43,13 @@ module sph_lsq_moq
     input  logic                                        srt_cnt_valid_i,
     input  moq_idx_t                                    srt_cnt_moq_i,
     input  uop_idx_t                                    srt_cnt_uop_i,
+    input  logic                                        idx_sent_i,
+    input  moq_idx_t                                    idx_sent_moq_i,
+    input  uop_idx_t                                    idx_sent_uop_i,
+    input  logic                                        idx_fault_i,
+    input  moq_idx_t                                    idx_fault_moq_i,
+    input  vl_t                                         idx_fault_elem_i,
+    input  logic                                        idx_fault_mis_i,
 
     // Return crossbar
     input  moq_idx_t      [NumPorts-1:0] look_moq_i,
@@ -458,6 +465,11 @@ module sph_lsq_moq
         wf_mis_q[ag_ptr_i[MoqW-1:0]] <= ag_fault_mis_i;
       end
 
+      if (idx_fault_i && idx_fault_elem_i < wf_q[idx_fault_moq_i]) begin
+        wf_q[idx_fault_moq_i] <= idx_fault_elem_i;
+        wf_mis_q[idx_fault_moq_i] <= idx_fault_mis_i;
+      end
+
       // Record dispatch
       if (disp_valid_i) begin
         disp_q[disp_uop_i.moq][disp_uop_i.uop_idx] <= 1'b1;
@@ -474,6 +486,9 @@ module sph_lsq_moq
             count = count + LineCntW'(ag_cnt_beats_i);
           end
           if (srt_cnt_valid_i && srt_cnt_moq_i == MoqW'(j) && srt_cnt_uop_i == UopW'(u)) begin
+            count = count + 1'b1;
+          end
+          if (idx_sent_i && idx_sent_moq_i == MoqW'(j) && idx_sent_uop_i == UopW'(u)) begin
             count = count + 1'b1;
           end
           for (int p = 0; p < NumPorts; p++) begin

@@ -20,6 +20,7 @@ package sph_lsq_pkg;
   localparam int SdbCntW = $clog2(NumSdbSlots + 1);
   localparam int ReqFifoDepth = 2;
   localparam int SortBufDepth = 2;
+  localparam int SortCntW = $clog2(SortBufDepth) + 1;
   localparam int GroupIdxW = $clog2(SorterWidth);
   localparam int WordIdxW = $clog2(LineWords);
 
@@ -31,6 +32,7 @@ package sph_lsq_pkg;
   typedef logic [GroupIdxW-1:0] group_idx_t;
   typedef logic [WordIdxW-1:0] word_idx_t;
   typedef word_idx_t [SorterWidth-1:0] word_map_t;
+  typedef logic [SorterWidth-1:0] group_mask_t;
 
   // Sorter tag of a strided load group
   typedef struct packed {
@@ -40,8 +42,9 @@ package sph_lsq_pkg;
   } group_tag_t;
 
   // Read burst request, context to read port
-  // A mapped request is one line that serves the elements elem to elem + count_m1, and words
-  // gives the line word of each element by its number modulo the sorter width.
+  // A mapped request is one line that serves the elements of members between elem and
+  // elem + count_m1, and words gives the line word of each element by its number modulo the
+  // sorter width.
   typedef struct packed {
     epoch_t epoch;
     moq_idx_t moq;
@@ -53,6 +56,7 @@ package sph_lsq_pkg;
     logic mapped;
     vl_t elem;
     group_idx_t count_m1;
+    group_mask_t members;
     word_map_t words;
   } rd_req_t;
 

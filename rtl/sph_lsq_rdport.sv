@@ -59,8 +59,14 @@ module sph_lsq_rdport
     ofs_t ofs;
     logic err;
     logic mapped;
+    group_mask_t members;
     word_map_t words;
   } line_meta_t;
+
+  typedef struct packed {
+    group_mask_t members;
+    word_map_t   words;
+  } line_map_t;
 
   // Request queues
   rd_req_t [NumCtx-1:0][ReqFifoDepth-1:0] rq_q;
@@ -113,7 +119,8 @@ module sph_lsq_rdport
   row_t row_q;
   logic [NumLg-1:0] acc_q;
   logic [LineW-1:0] ram_rdata;
-  word_map_t map_rdata;
+  line_map_t map_rdata;
+  line_map_t map_wdata;
   rd_trk_t r_trk;
 
   // Queue requests per context
@@ -290,6 +297,7 @@ module sph_lsq_rdport
     pick_meta.ofs = trk_ofs_q[pick_trk];
     pick_meta.err = trk_err_q[pick_trk];
     pick_meta.mapped = trk_mapped_q[pick_trk];
+    pick_meta.members = '0;
     pick_meta.words = '0;
     if (trk_mapped_q[pick_trk]) begin
       pick_meta.elem_lo = trk_elem_q[pick_trk];
@@ -301,31 +309,33 @@ module sph_lsq_rdport
   end
 
   // Line buffers
-  sph_lsq_ram #(
+  sph_ram_1r1w #(
       .Depth(T),
       .Width(LineW)
   ) u_line_ram (
       .clk_i    (clk_i),
+      .rd_en_i  (xb_take && !cur_stale[xb_grant_idx]),
+      .rd_addr_i(pick_trk),
+      .rd_data_o(ram_rdata),
       .wr_en_i  (r_valid_i && r_ready_o && !trk_drop_q[r_trk]),
       .wr_addr_i(r_trk),
-      .wr_data_i(r_i.data),
-      .rd_en_i  (xb_take && !cur_stale[xb_grant_idx]),
-      .rd_addr_i(pick_trk),
-      .rd_data_o(ram_rdata)
+      .wr_data_i(r_i.data)
   );
 
-  // Word of every element served by a mapped line
-  sph_lsq_ram #(
+  // Elements and words served by a mapped line
+  assign map_wdata = '{members: ar_req_sel.members, words: ar_req_sel.words};
+
+  sph_ram_1r1w #(
       .Depth(T),
-      .Width($bits(word_map_t))
+      .Width($bits(line_map_t))
   ) u_map_ram (
       .clk_i    (clk_i),
-      .wr_en_i  (ar_take && ar_req_sel.mapped),
-      .wr_addr_i(new_trk[0]),
-      .wr_data_i(ar_req_sel.words),
       .rd_en_i  (xb_take && !cur_stale[xb_grant_idx]),
       .rd_addr_i(pick_trk),
-      .rd_data_o(map_rdata)
+      .rd_data_o(map_rdata),
+      .wr_en_i  (ar_take && ar_req_sel.mapped),
+      .wr_addr_i(new_trk[0]),
+      .wr_data_i(map_wdata)
   );
 
   // Map a returning beat to its tracker
@@ -387,7 +397,7 @@ module sph_lsq_rdport
         elem = elem_base + ((VlW + 2)'(half) >> (head_meta.eew64 ? 1 : 0));
         if (head_meta.mapped) begin
           word = head_meta.words[elem[GroupIdxW-1:0]] | word_idx_t'(head_meta.eew64 && half[0]);
-          in_line = 1'b1;
+          in_line = head_meta.members[elem[GroupIdxW-1:0]];
         end else begin
           word = rel[WordIdxW-1:0];
           in_line = (rel >= 0) && (rel < (OfsW + 2)'(LineWords));
@@ -591,7 +601,8 @@ module sph_lsq_rdport
       if (xb_take) fetch_meta_q <= pick_meta;
       if (fetch_valid_q) begin
         line_meta_q[line_wr_q] <= fetch_meta_q;
-        line_meta_q[line_wr_q].words <= map_rdata;
+        line_meta_q[line_wr_q].words <= map_rdata.words;
+        line_meta_q[line_wr_q].members <= map_rdata.members;
         line_data_q[line_wr_q] <= ram_rdata;
         line_valid_q[line_wr_q] <= 1'b1;
         line_wr_q <= !line_wr_q;

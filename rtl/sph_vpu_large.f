@@ -30,6 +30,7 @@ rtl/sph_lsq_pkg.sv
 rtl/sph_lsq_ram.sv
 rtl/sph_lsq_moq.sv
 rtl/sph_lsq_agen.sv
+rtl/sph_lsq_rdidx.sv
 rtl/sph_lsq_rdport.sv
 rtl/sph_lsq_xbar.sv
 rtl/sph_lsq_sdb.sv
