@@ -459,15 +459,23 @@ module sph_issue_decode
     end
   end
 
-  // Unit-stride and strided loads and stores
+  // Unit-stride, strided and indexed loads and stores
   logic mem_load;
   logic mem_store;
   logic mem_eew_ok;
   logic mem_eew64;
   logic mem_strided;
+  logic mem_indexed;
   logic mem_form_ok;
   logic [2:0] mem_emul_sum;
   logic [1:0] mem_emul_log;
+  logic [2:0] idx_emul_sum;
+  logic [1:0] idx_emul_log;
+  logic idx_emul_ok;
+  logic idx_aligned;
+  logic idx_overlap;
+  logic [5:0] idx_span;
+  logic [5:0] data_span;
   logic mem_legal;
 
   assign mem_load = (opcode == OpcodeLoadFp);
@@ -475,16 +483,30 @@ module sph_issue_decode
   assign mem_eew_ok = (funct3 == 3'b110) || (funct3 == 3'b111);
   assign mem_eew64 = funct3[0];
   assign mem_strided = (insn[27:26] == 2'b10);
+  assign mem_indexed = insn[26];
 
-  // Take unmasked unit-stride accesses and strided loads only
-  assign mem_form_ok = (insn[31:28] == '0) && vm &&
-      (((insn[27:26] == 2'b00) && (field_vs2 == '0)) || (mem_strided && mem_load));
+  // Take unmasked unit-stride accesses, strided loads and indexed loads
+  assign mem_form_ok = (insn[31:28] == '0) && vm && (((insn[27:26] == 2'b00) && (field_vs2 == '0))
+      || (mem_strided && mem_load) || (mem_indexed && mem_load));
 
   // EMUL is LMUL x EEW / SEW and must lie in 1 to 8
+  // Indexed data follows SEW and LMUL, and its index group may be half of one register.
   assign mem_emul_sum = 3'(lmul_log) + 3'(mem_eew64) - 3'(sew64);
-  assign mem_emul_log = mem_emul_sum[1:0];
+  assign mem_emul_log = mem_indexed ? lmul_log : mem_emul_sum[1:0];
+  assign idx_emul_sum = 3'(lmul_log) + 3'(mem_eew64);
+  assign idx_emul_log = (idx_emul_sum > 3'(sew64)) ? 2'(idx_emul_sum - 3'(sew64)) : 2'd0;
+  assign idx_emul_ok = !((lmul_log == 2'd3) && mem_eew64 && !sew64);
+  assign idx_aligned = aligned(field_vs2, idx_emul_log);
+
+  // Refuse an overlap of data and indices of different widths
+  assign data_span = 6'(6'd1 << lmul_log);
+  assign idx_span = 6'(6'd1 << idx_emul_log);
+  assign idx_overlap = (mem_eew64 != sew64) && ({1'b0, field_vd} < {1'b0, field_vs2} + idx_span)
+      && ({1'b0, field_vs2} < {1'b0, field_vd} + data_span);
+
   assign mem_legal = (mem_load || mem_store) && mem_eew_ok && mem_form_ok && !vill_i &&
-      !mem_emul_sum[2] && aligned(
+      (mem_indexed ? (idx_emul_ok && idx_aligned && !idx_overlap) : !mem_emul_sum[2]) &&
+      aligned(
       field_vd, mem_emul_log
   );
 
@@ -547,7 +569,7 @@ module sph_issue_decode
   logic [2:0] uop_first;
   logic [2:0] uop_last;
 
-  assign elem64 = mem_legal ? mem_eew64 : sew64;
+  assign elem64 = (mem_legal && !mem_indexed) ? mem_eew64 : sew64;
   assign body_empty = (vstart_i >= vl_i);
   assign vl_last = vl_i - vl_t'(1);
   assign uop_first = elem64 ? vstart_i[ElemShift-1+:3] : vstart_i[ElemShift+:3];
@@ -599,8 +621,10 @@ module sph_issue_decode
       entry_o.vs2_valid = 1'b1;
     end else if (mem_legal) begin
       entry_o.kind = body_empty ? KindSingle : (mem_store ? KindStore : KindLoad);
-      entry_o.op   = mem_store ? OpStore : OpLoad;
-      entry_o.fu   = mem_store ? FuStore : FuLoad;
+      entry_o.op = mem_store ? OpStore : OpLoad;
+      entry_o.fu = mem_store ? FuStore : FuLoad;
+      entry_o.idx_valid = mem_indexed;
+      entry_o.idx64 = mem_eew64;
     end else if (fence_hit) begin
       entry_o.kind = KindFence;
       entry_o.op   = OpFence;
@@ -635,15 +659,20 @@ module sph_issue_decode
       desc_o.mode = MemFence;
     end else begin
       desc_o.store = mem_store;
-      desc_o.mode = mem_strided ? MemStrided : MemUnit;
-      desc_o.eew64 = mem_eew64;
+      if (mem_indexed) begin
+        desc_o.mode = insn[27] ? MemIdxOrd : MemIdxUnord;
+      end else begin
+        desc_o.mode = mem_strided ? MemStrided : MemUnit;
+      end
+      desc_o.eew64 = elem64;
+      desc_o.idx64 = mem_indexed && mem_eew64;
       desc_o.sew64 = sew64;
       desc_o.base = issue_i.rs1[AddrW-1:0];
       desc_o.stride = issue_i.rs2;
       desc_o.vl = vl_i;
       desc_o.vstart = vstart_i;
       desc_o.nregs = 4'(4'd1 << mem_emul_log);
-      desc_o.early = mem_load;
+      desc_o.early = mem_load && !mem_indexed;
     end
   end
 

@@ -232,6 +232,11 @@ module sph_issue_rename
     issue_all_uop_o.body_start = sel.body_start;
     issue_all_uop_o.body_end = sel.body_end;
     issue_all_uop_o.moq = sel.moq;
+    issue_all_uop_o.idx_valid = sel.idx_valid;
+    issue_all_uop_o.idx0 = read_vs2[sel_ctx];
+    issue_all_uop_o.idx1 = read_vs1[sel_ctx];
+    issue_all_uop_o.idx_first_row = sel.idx_first_row;
+    issue_all_uop_o.idx_rows = sel.idx_rows;
   end
 
   assign issue_rs_valid_o = dispatch && sel.to_rs;
