@@ -86,6 +86,7 @@ module sph_rs_bank
   typedef logic [IdxSeqW-1:0] idx_seq_t;
 
   logic [RsEntries-1:0] idx_pend_q;
+  logic [RsEntries-1:0] idx_load_q;
   idx_seq_t [RsEntries-1:0] idx_seq_q;
   logic [RsEntries-1:0][2:0] idx_step_q;
   logic [RsEntries-1:0][3:0] idx_rows_q;
@@ -103,6 +104,7 @@ module sph_rs_bank
   row_t idx_pick_row;
   logic idx_pick_last;
   logic idx_pick_first;
+  logic idx_pick_load;
 
   // Fields read by other receivers of the micro-op and the flush
   logic unused_inputs;
@@ -273,15 +275,16 @@ module sph_rs_bank
 
     assign entry_ctx[i] = entry_info[i].ctx;
     assign path_req[PathOp][i] = entry_eligible[i] && (entry_info[i].kind != KindStore);
-    assign path_req[PathXfer][i] = (entry_eligible[i] && (entry_info[i].kind == KindStore))
-        || idx_eligible[i];
+    assign path_req[PathXfer][i] = idx_pend_q[i] ? idx_eligible[i]
+        : (entry_eligible[i] && (entry_info[i].kind == KindStore));
     assign entry_issue[i] = (path_pick[PathOp][i] && path_advance[PathOp])
         || (path_pick[PathXfer][i] && path_advance[PathXfer] && !idx_pend_q[i]);
   end
 
   // Check the index row that the next step reads
-  // Index steps of a context go out in dispatch order and a job starts only on a free slot of
-  // the load-store queue, because the queue buffers two jobs per context.
+  // Index steps of a load go out in dispatch order per context, and a load starts its rows only
+  // on a free slot of the load-store queue, because the queue buffers few jobs per context. A
+  // store sends its index rows first, then its data rows, into its own store data slots.
   always_comb begin
     for (int i = 0; i < RsEntries; i++) begin
       logic [3:0] pos;
@@ -291,9 +294,8 @@ module sph_rs_bank
       second = (pos >= 4'(RowsPerReg));
       idx_pos[i] = 3'(pos);
       credit_ok = (idx_step_q[i] != '0) || (idx_credit_q[entry_ctx[i]] != '0);
-      idx_eligible[i] = entry_valid[i] && idx_pend_q[i]
-          && (idx_seq_q[i] == idx_walk_seq_q[entry_ctx[i]]) && credit_ok
-          && idx_ready_q[i][second][row_t'(pos)];
+      idx_eligible[i] = entry_valid[i] && idx_pend_q[i] && idx_ready_q[i][second][row_t'(pos)]
+          && (!idx_load_q[i] || ((idx_seq_q[i] == idx_walk_seq_q[entry_ctx[i]]) && credit_ok));
       idx_pick[i] = path_pick[PathXfer][i] && idx_pend_q[i];
     end
   end
@@ -305,8 +307,10 @@ module sph_rs_bank
     idx_pick_row   = '0;
     idx_pick_last  = 1'b0;
     idx_pick_first = 1'b0;
+    idx_pick_load  = 1'b0;
     for (int i = 0; i < RsEntries; i++) begin
       if (idx_pick[i]) begin
+        idx_pick_load  = idx_load_q[i];
         idx_pick_first = (idx_step_q[i] == '0);
         idx_pick_src   = idx_src_q[i][idx_pos[i]>=3'(RowsPerReg)];
         idx_pick_row   = row_t'(idx_pos[i]);
@@ -319,6 +323,7 @@ module sph_rs_bank
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       idx_pend_q  <= '0;
+      idx_load_q  <= '0;
       idx_seq_q   <= '0;
       idx_step_q  <= '0;
       idx_rows_q  <= '0;
@@ -329,6 +334,7 @@ module sph_rs_bank
       for (int i = 0; i < RsEntries; i++) begin
         if (entry_alloc[i]) begin
           idx_pend_q[i] <= issue_all_uop_i.idx_valid;
+          idx_load_q[i] <= (issue_all_uop_i.op == OpLoad);
           idx_seq_q[i] <= idx_disp_seq_q[issue_all_uop_i.ctx];
           idx_step_q[i] <= '0;
           idx_rows_q[i] <= issue_all_uop_i.idx_rows;
@@ -377,14 +383,17 @@ module sph_rs_bank
         logic [IdxCreditW-1:0] credit;
         credit = idx_credit_q[c];
         if (lsq_rs_idx_free_i[c]) credit = credit + 1'b1;
-        if (idx_take && idx_pick_first && (pick_info[PathXfer].ctx == ctx_t'(c))) begin
+        if (idx_take && idx_pick_load && idx_pick_first && (pick_info[PathXfer].ctx == ctx_t'(c)))
+        begin
           credit = credit - 1'b1;
         end
         idx_credit_q[c] <= credit;
-        if (dispatch && issue_all_uop_i.idx_valid && (issue_all_uop_i.ctx == ctx_t'(c))) begin
+        if (dispatch && issue_all_uop_i.idx_valid && (issue_all_uop_i.op == OpLoad)
+            && (issue_all_uop_i.ctx == ctx_t'(c))) begin
           idx_disp_seq_q[c] <= idx_disp_seq_q[c] + 1'b1;
         end
-        if (idx_take && idx_pick_last && (pick_info[PathXfer].ctx == ctx_t'(c))) begin
+        if (idx_take && idx_pick_load && idx_pick_last && (pick_info[PathXfer].ctx == ctx_t'(c)))
+        begin
           idx_walk_seq_q[c] <= idx_walk_seq_q[c] + 1'b1;
         end
         if (ctu_all_flush_i.valid && (ctu_all_flush_i.ctx == ctx_t'(c))) begin
