@@ -96,22 +96,35 @@ module sph_lsq
   logic [NumCtx-1:0] grp_valid;
   isc_in_t [NumCtx-1:0] grp;
   logic [NumCtx-1:0] grp_ready;
-  logic [NumCtx-1:0] srt_valid;
-  logic [NumCtx-1:0] srt_cnt_valid;
+  logic [NumCtx-1:0] sort_sent;
+  logic [NumCtx-1:0][SortCntW-1:0] sort_held;
+  logic [NumCtx-1:0][2:0] srt_cnt;
   moq_idx_t [NumCtx-1:0] srt_cnt_moq;
   uop_idx_t [NumCtx-1:0] srt_cnt_uop;
+  logic [NumCtx-1:0][NumPorts-1:0] line_req_valid;
+  rd_req_t [NumCtx-1:0][NumPorts-1:0] line_req;
+  logic [NumCtx-1:0][NumPorts-1:0] line_req_ready;
   logic [CtxIdxW-1:0] sort_last_q;
   logic sort_found;
   logic [CtxIdxW-1:0] sort_sel;
   logic sort_idx;
   logic sort_idx_last_q;
 
+  // Mask bits per context
+  rob_idx_t [NumCtx-1:0][MoqEntries-1:0][UopsPerInsn-1:0] moq_rob;
+  rob_idx_t [NumCtx-1:0] agen_mask_rob;
+  logic [NumCtx-1:0] agen_mask_ready;
+  logic [NumCtx-1:0][MaxElemsPerReg-1:0] agen_mask_bits;
+  rob_idx_t [NumCtx-1:0] idx_mask_rob;
+  logic [NumCtx-1:0] idx_mask_ready;
+  logic [NumCtx-1:0][MaxElemsPerReg-1:0] idx_mask_bits;
+  rob_idx_t [NumCtx-1:0] walk_rob;
+  logic [NumCtx-1:0][MaxElemsPerReg-1:0] walk_mask;
+
   // Indexed groups
   logic [NumCtx-1:0] idx_start;
   moq_idx_t [NumCtx-1:0] idx_start_moq;
   mem_desc_t [NumCtx-1:0] idx_start_desc;
-  logic [NumCtx-1:0][SortCntW-1:0] idx_held;
-  logic [NumCtx-1:0] idx_busy;
   uop_idx_t [NumCtx-1:0] idx_uop;
   logic [NumCtx-1:0] idx_done;
   logic idx_grp_valid;
@@ -209,6 +222,7 @@ module sph_lsq
         .ent_ready_o     (moq_ready[c]),
         .ent_blocked_o   (moq_blocked[c]),
         .ent_disp_o      (moq_disp[c]),
+        .ent_rob_o       (moq_rob[c]),
         .ag_ptr_i        (ag_ptr[c]),
         .ag_busy_i       (ag_busy[c]),
         .ag_uop_i        (ag_uop[c]),
@@ -218,7 +232,7 @@ module sph_lsq
         .ag_cnt_valid_i  (ag_cnt_valid[c]),
         .ag_cnt_uop_i    (ag_cnt_uop[c]),
         .ag_cnt_beats_i  (ag_cnt_beats[c]),
-        .srt_cnt_valid_i (srt_cnt_valid[c]),
+        .srt_cnt_i       (srt_cnt[c]),
         .srt_cnt_moq_i   (srt_cnt_moq[c]),
         .srt_cnt_uop_i   (srt_cnt_uop[c]),
         .idx_sent_i      (idx_sent[c]),
@@ -243,12 +257,33 @@ module sph_lsq
         .burst_inc_moq_i (open_burst.moq),
         .burst_dec_i     (burst_dec[c]),
         .burst_dec_moq_i (burst_dec_moq),
+        .wk_rob_o        (walk_rob[c]),
+        .wk_mask_i       (walk_mask[c]),
         .rpt_valid_o     (rpt_valid[c]),
         .rpt_post_o      (rpt_post[c]),
         .rpt_done_o      (rpt_done[c]),
         .rpt_done_data_o (rpt_done_data[c]),
         .rpt_post_data_o (rpt_post_data[c]),
         .rpt_grant_i     (rpt_grant[c])
+    );
+
+    sph_lsq_rdmask u_rdmask (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .disp_valid_i (ctx_disp[c]),
+        .disp_rob_i   (issue_all_uop_i.rob),
+        .disp_masked_i(issue_all_uop_i.masked),
+        .mask_valid_i (xlu_all_mask_i.valid && (xlu_all_mask_i.ctx == ctx_t'(c))),
+        .mask_rob_i   (xlu_all_mask_i.rob),
+        .mask_bits_i  (xlu_all_mask_i.bits),
+        .agen_rob_i   (agen_mask_rob[c]),
+        .agen_ready_o (agen_mask_ready[c]),
+        .agen_bits_o  (agen_mask_bits[c]),
+        .idx_rob_i    (idx_mask_rob[c]),
+        .idx_ready_o  (idx_mask_ready[c]),
+        .idx_bits_o   (idx_mask_bits[c]),
+        .walk_rob_i   (walk_rob[c]),
+        .walk_bits_o  (walk_mask[c])
     );
 
     sph_lsq_agen u_agen (
@@ -265,6 +300,10 @@ module sph_lsq
         .ent_blocked_i  (moq_blocked[c]),
         .ent_disp_i     (moq_disp[c]),
         .ent_wf_i       (moq_wf[c]),
+        .ent_rob_i      (moq_rob[c]),
+        .mask_rob_o     (agen_mask_rob[c]),
+        .mask_ready_i   (agen_mask_ready[c]),
+        .mask_bits_i    (agen_mask_bits[c]),
         .ag_ptr_o       (ag_ptr[c]),
         .ag_busy_o      (ag_busy[c]),
         .ag_uop_o       (ag_uop[c]),
@@ -277,17 +316,10 @@ module sph_lsq
         .grp_valid_o    (grp_valid[c]),
         .grp_o          (grp[c]),
         .grp_ready_i    (grp_ready[c]),
-        .srt_valid_i    (srt_valid[c]),
-        .srt_i          (isc_lsq_i),
-        .srt_cnt_valid_o(srt_cnt_valid[c]),
-        .srt_cnt_moq_o  (srt_cnt_moq[c]),
-        .srt_cnt_uop_o  (srt_cnt_uop[c]),
+        .held_i         (sort_held[c]),
         .idx_start_o    (idx_start[c]),
-        .idx_held_o     (idx_held[c]),
-        .idx_busy_i     (idx_busy[c]),
         .idx_uop_i      (idx_uop[c]),
         .idx_done_i     (idx_done[c]),
-        .idx_sent_i     (idx_sent[c]),
         .req_valid_o    (req_valid[c]),
         .req_o          (req[c]),
         .req_ready_i    (req_ready[c])
@@ -296,12 +328,14 @@ module sph_lsq
     assign grp_ready[c] = isc_lsq_ready_i && sort_found && !sort_idx && (sort_sel == CtxIdxW'(c));
     assign idx_start_moq[c] = ag_ptr[c][MoqW-1:0];
     assign idx_start_desc[c] = moq_desc[c][ag_ptr[c][MoqW-1:0]];
-    assign srt_valid[c] = isc_lsq_valid_i && (isc_lsq_i.ctx == ctx_t'(c)) && !ctx_flush[c];
+    assign sort_sent[c] = (grp_valid[c] && grp_ready[c]) || idx_sent[c];
 
+    // Sorted lines go ahead of bursts, which start only when no group is held
     for (genvar p = 0; p < NumPorts; p++) begin : gen_link
-      assign port_req_valid[p][c] = req_valid[c][p];
-      assign port_req[p][c] = req[c];
-      assign req_ready[c][p] = port_req_ready[p][c];
+      assign port_req_valid[p][c] = req_valid[c][p] || line_req_valid[c][p];
+      assign port_req[p][c] = line_req_valid[c][p] ? line_req[c][p] : req[c];
+      assign req_ready[c][p] = port_req_ready[p][c] && !line_req_valid[c][p];
+      assign line_req_ready[c][p] = port_req_ready[p][c];
       assign ctx_look_moq[c][p] = port_look_moq[p][c];
       assign ctx_look_uop[c][p] = port_look_uop[p][c];
       assign port_look_info[p][c] = ctx_look_info[c][p];
@@ -326,6 +360,7 @@ module sph_lsq
         .cfg_i      (cfg_all_ctx_i),
         .epoch_i    (ctu_all_epoch_i),
         .flush_i    (ctx_flush),
+        .disp_i     (moq_disp),
         .req_valid_i(port_req_valid[p]),
         .req_i      (port_req[p]),
         .req_ready_o(port_req_ready[p]),
@@ -373,15 +408,20 @@ module sph_lsq
       .cfg_i       (cfg_all_ctx_i),
       .epoch_i     (ctu_all_epoch_i),
       .flush_i     (ctx_flush),
+      .disp_valid_i(issue_lsq_valid_i),
+      .disp_uop_i  (issue_all_uop_i),
       .xfer_i      (lg_lsq_xfer_i),
       .idx_free_o  (lsq_rs_idx_free_o),
       .start_i     (idx_start),
       .start_moq_i (idx_start_moq),
       .start_desc_i(idx_start_desc),
-      .held_i      (idx_held),
-      .busy_o      (idx_busy),
+      .held_i      (sort_held),
       .uop_o       (idx_uop),
       .done_o      (idx_done),
+      .ent_rob_i   (moq_rob),
+      .mask_rob_o  (idx_mask_rob),
+      .mask_ready_i(idx_mask_ready),
+      .mask_bits_i (idx_mask_bits),
       .grp_valid_o (idx_grp_valid),
       .grp_o       (idx_grp),
       .grp_ready_i (idx_grp_ready),
@@ -392,6 +432,23 @@ module sph_lsq
       .fault_moq_o (idx_fault_moq),
       .fault_elem_o(idx_fault_elem),
       .fault_mis_o (idx_fault_mis)
+  );
+
+  sph_lsq_rdsort u_rdsort (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (ctx_flush),
+      .sent_i     (sort_sent),
+      .held_o     (sort_held),
+      .srt_valid_i(isc_lsq_valid_i),
+      .srt_i      (isc_lsq_i),
+      .disp_i     (moq_disp),
+      .req_valid_o(line_req_valid),
+      .req_o      (line_req),
+      .req_ready_i(line_req_ready),
+      .cnt_o      (srt_cnt),
+      .cnt_moq_o  (srt_cnt_moq),
+      .cnt_uop_o  (srt_cnt_uop)
   );
 
   sph_lsq_xbar u_xbar (
@@ -556,9 +613,7 @@ module sph_lsq
     end
   end
 
-  // Masks and fault-only-first loads are not built yet
-  logic unused_mask;
-  assign unused_mask = ^xlu_all_mask_i;
+  // Fault-only-first loads are not built yet
   assign lsq_issue_fof_o = '0;
 
   // Work of an older epoch held for the context

@@ -20,6 +20,12 @@ module sph_lsq_agen
     input logic      [MoqEntries-1:0]                  ent_blocked_i,
     input logic      [MoqEntries-1:0][UopsPerInsn-1:0] ent_disp_i,
     input vl_t       [MoqEntries-1:0]                  ent_wf_i,
+    input rob_idx_t  [MoqEntries-1:0][UopsPerInsn-1:0] ent_rob_i,
+
+    // Mask bits of the micro-op of the next group
+    output rob_idx_t                      mask_rob_o,
+    input  logic                          mask_ready_i,
+    input  logic     [MaxElemsPerReg-1:0] mask_bits_i,
 
     // Progress
     output moq_ptr_t       ag_ptr_o,
@@ -32,60 +38,44 @@ module sph_lsq_agen
     output uop_idx_t       ag_cnt_uop_o,
     output logic     [2:0] ag_cnt_beats_o,
 
-    // Strided groups to the sorter and back
-    output logic     grp_valid_o,
-    output isc_in_t  grp_o,
-    input  logic     grp_ready_i,
-    input  logic     srt_valid_i,
-    input  isc_out_t srt_i,
-    output logic     srt_cnt_valid_o,
-    output moq_idx_t srt_cnt_moq_o,
-    output uop_idx_t srt_cnt_uop_o,
+    // Strided groups to the sorter
+    output logic                   grp_valid_o,
+    output isc_in_t                grp_o,
+    input  logic                   grp_ready_i,
+    input  logic    [SortCntW-1:0] held_i,
 
     // Indexed entries
-    output logic                    idx_start_o,
-    output logic     [SortCntW-1:0] idx_held_o,
-    input  logic                    idx_busy_i,
-    input  uop_idx_t                idx_uop_i,
-    input  logic                    idx_done_i,
-    input  logic                    idx_sent_i,
+    output logic     idx_start_o,
+    input  uop_idx_t idx_uop_i,
+    input  logic     idx_done_i,
 
-    // Read requests
+    // Burst requests
     output logic    [NumPorts-1:0] req_valid_o,
     output rd_req_t                req_o,
     input  logic    [NumPorts-1:0] req_ready_i
 );
 
   localparam int RegLog = $clog2(RegBytes);
+  localparam int GroupLog = $clog2(SorterWidth);
+  localparam int CountW = $clog2(SorterWidth + 1);
+  localparam int PipeCntW = 2;
 
   typedef enum logic [2:0] {
     AgIdle,
     AgSetup,
     AgBurst,
     AgScale,
-    AgStart,
-    AgElem,
-    AgSend,
+    AgStride,
     AgIndex
   } ag_state_e;
 
-  localparam int LineOffsetW = $clog2(LineBytes);
-  localparam int BlockW = ElemW - GroupIdxW;
-  localparam int BufPtrW = $clog2(SortBufDepth);
-
-  typedef logic [AddrW-1:LineOffsetW] line_addr_t;
-
-  // Sorted group waiting for its line requests
+  // Strided group after the address adds
   typedef struct packed {
-    epoch_t epoch;
-    moq_idx_t moq;
     uop_idx_t uop;
-    logic [BlockW-1:0] block;
-    word_map_t words;
-    group_mask_t heads;
-    line_addr_t [SorterWidth-1:0] line;
-    group_mask_t [SorterWidth-1:0] members;
-  } sorted_t;
+    vl_t elem0;
+    logic [SorterWidth-1:0] mask;
+    addr_t [SorterWidth-1:0] addr;
+  } stride_grp_t;
 
   ag_state_e state_q;
   moq_ptr_t ptr_q;
@@ -94,41 +84,42 @@ module sph_lsq_agen
   logic [15:6] last_q;
   addr_t acc_q;
   addr_t bound_q;
+  logic empty_q;
   vl_t elem_q;
   logic [$clog2(VlW + 1)-1:0] bit_q;
-  isc_elem_t [SorterWidth-1:0] grp_q;
-  uop_idx_t grp_uop_q;
-  logic grp_last_q;
-  sorted_t [SortBufDepth-1:0] buf_q;
-  logic [BufPtrW:0] buf_count_q;
-  logic [SortCntW-1:0] held_q;
-  logic [BufPtrW-1:0] buf_rd_q;
-  logic [BufPtrW-1:0] buf_wr_q;
+  addr_t [SorterWidth-1:0] mult_q;
+  logic [CountW-1:0] mult_cnt_q;
+  logic cut_q;
+
+  // Strided pipeline
+  logic s1_valid_q;
+  stride_grp_t s1_q;
+  logic s2_valid_q;
+  logic s2_any_q;
+  uop_idx_t s2_uop_q;
+  isc_elem_t [SorterWidth-1:0] s2_elems_q;
 
   moq_idx_t idx;
   mem_desc_t desc;
   logic is_load;
   logic is_indexed;
-  int elem_log;
   int shift;
+  int elem_log;
   logic emit;
   logic [PortW-1:0] port;
-  logic line_emit;
-  logic grp_emit;
   vl_t body_hi;
 
   assign idx = ptr_q[MoqW-1:0];
   assign desc = ent_desc_i[idx];
   assign is_load = !desc.store && (desc.mode != MemFence);
   assign is_indexed = (desc.mode == MemIdxOrd) || (desc.mode == MemIdxUnord);
+  assign shift = desc.eew64 ? 3 : 2;
+  assign elem_log = RegLog - shift;
+  assign body_hi = (ent_wf_i[idx] < desc.vl) ? ent_wf_i[idx] : desc.vl;
 
   // Hand an indexed entry to the index reader
   assign idx_start_o = (state_q == AgIdle) && (ptr_q != tail_i) && ent_ready_i[idx] && is_load
       && !ent_blocked_i[idx] && is_indexed && !flush_i;
-  assign idx_held_o = held_q;
-  assign shift = desc.eew64 ? 3 : 2;
-  assign elem_log = RegLog - shift;
-  assign body_hi = (ent_wf_i[idx] < desc.vl) ? ent_wf_i[idx] : desc.vl;
 
   // Bound the byte range of the current micro-op
   logic [GroupByteW-1:0] uop_lo;
@@ -158,199 +149,161 @@ module sph_lsq_agen
     burst_last = (lines_left == 10'(burst_beats_m1));
   end
 
-  // Pick the vstart bit for the next scaling step
+  // Scale the first group by the stride one bit per cycle
+  // Groups are aligned to the sorter width, so the first one starts below vstart.
+  vl_t  start_elem;
   logic scale_bit;
-  assign scale_bit = |(desc.vstart & (vl_t'(1) << (bit_q - 1'b1)));
+  assign start_elem = desc.vstart & ~vl_t'(SorterWidth - 1);
+  assign scale_bit  = |(start_elem & (vl_t'(1) << (bit_q - 1'b1)));
 
-  // Check one strided element
-  logic elem_mis;
-  logic elem_out;
-  logic elem_end;
-  uop_idx_t elem_uop;
+  // Form the addresses of the next strided group
+  logic s1_room;
+  logic s_advance;
+  logic s_issue;
+  logic s_more;
+  logic [PipeCntW-1:0] s_in_pipe;
+  stride_grp_t s1_d;
+  uop_idx_t s_uop;
+  logic s_mask_ok;
+  assign s_uop = uop_idx_t'(elem_q >> elem_log);
+  assign mask_rob_o = ent_rob_i[idx][s_uop];
+  assign s_mask_ok = !desc.masked || (ent_disp_i[idx][s_uop] && mask_ready_i);
+
   always_comb begin
-    elem_mis = desc.eew64 ? (cur_q[2:0] != '0) : (cur_q[1:0] != '0);
-    elem_out = (cur_q < cfg_i.win_base) || (cur_q > bound_q);
-    elem_end = (elem_q >= desc.vl);
-    elem_uop = uop_idx_t'(elem_q >> elem_log);
+    s1_d.uop   = s_uop;
+    s1_d.elem0 = elem_q;
+    s1_d.mask  = SorterWidth'(mask_bits_i >> (elem_q & vl_t'((1 << elem_log) - 1)));
+    for (int k = 0; k < SorterWidth; k++) s1_d.addr[k] = cur_q + mult_q[k];
   end
 
-  // Offer the collected group to the sorter
+  assign s_in_pipe = PipeCntW'(s1_valid_q) + PipeCntW'(s2_valid_q && s2_any_q);
+  assign s1_room = ((SortCntW + 1)'(held_i) + (SortCntW + 1)'(s_in_pipe))
+      < (SortCntW + 1)'(SortBufDepth);
+  assign s_more = (elem_q < desc.vl) && !cut_q;
+  assign s_advance = !s2_valid_q || !s2_any_q || grp_ready_i;
+  assign s_issue = (state_q == AgStride) && s_more && s1_room && s_advance && s_mask_ok && !flush_i;
+
+  // Check the window and alignment of every element
+  isc_elem_t [SorterWidth-1:0] s2_elems_d;
+  logic s2_any_d;
+  logic s2_fault;
+  vl_t s2_fault_elem;
+  logic s2_fault_mis;
+  always_comb begin
+    logic cut;
+    cut = cut_q;
+    s2_any_d = 1'b0;
+    s2_fault = 1'b0;
+    s2_fault_elem = '0;
+    s2_fault_mis = 1'b0;
+    for (int k = 0; k < SorterWidth; k++) begin
+      vl_t  elem;
+      logic body;
+      logic mis;
+      logic out;
+      elem = s1_q.elem0 + vl_t'(k);
+      body = (elem >= desc.vstart) && (elem < desc.vl) && s1_q.mask[k];
+      mis  = desc.eew64 ? (s1_q.addr[k][2:0] != '0) : (s1_q.addr[k][1:0] != '0);
+      out  = empty_q || (s1_q.addr[k] < cfg_i.win_base) || (s1_q.addr[k] > bound_q);
+      if (body && !cut && (mis || out)) begin
+        cut = 1'b1;
+        s2_fault = 1'b1;
+        s2_fault_elem = elem;
+        s2_fault_mis = mis;
+      end
+      s2_elems_d[k].valid = body && !cut;
+      s2_elems_d[k].addr  = s1_q.addr[k];
+      s2_elems_d[k].elem  = elem_t'(elem);
+      s2_any_d |= s2_elems_d[k].valid;
+    end
+  end
+
+  // Offer the checked group to the sorter
   always_comb begin
     group_tag_t tag;
-    tag = '{spare: 1'b0, uop: grp_uop_q, moq: idx};
+    tag = '{spare: 1'b0, uop: s2_uop_q, moq: idx};
     grp_o = '0;
     grp_o.ctx = '0;
     grp_o.epoch = desc.epoch;
     grp_o.store = 1'b0;
     grp_o.tag = tag;
     grp_o.eew64 = desc.eew64;
-    grp_o.elems = grp_q;
+    grp_o.elems = s2_elems_q;
   end
 
-  logic grp_any;
-  always_comb begin
-    grp_any = 1'b0;
-    for (int i = 0; i < SorterWidth; i++) grp_any |= grp_q[i].valid;
-  end
+  assign grp_valid_o = s2_valid_q && s2_any_q && !flush_i;
 
-  assign grp_valid_o = (state_q == AgSend) && (int'(held_q) < SortBufDepth);
-  assign grp_emit = grp_valid_o && grp_ready_i;
-
-  // Take the next line of the oldest sorted group
-  sorted_t buf_head;
-  logic buf_any;
-  group_idx_t line_sel;
-  group_mask_t line_kmask;
-  group_idx_t line_lo;
-  group_idx_t line_hi;
-  logic line_last;
-  logic srt_pop;
-  always_comb begin
-    buf_head = buf_q[buf_rd_q];
-    buf_any  = (buf_count_q != '0);
-    line_sel = '0;
-    for (int s = SorterWidth - 1; s >= 0; s--) begin
-      if (buf_head.heads[s]) line_sel = group_idx_t'(s);
-    end
-    line_kmask = buf_head.members[line_sel];
-    line_lo = '0;
-    line_hi = '0;
-    for (int k = SorterWidth - 1; k >= 0; k--) begin
-      if (line_kmask[k]) line_lo = group_idx_t'(k);
-    end
-    for (int k = 0; k < SorterWidth; k++) begin
-      if (line_kmask[k]) line_hi = group_idx_t'(k);
-    end
-    line_last = ((buf_head.heads & ~(group_mask_t'(1) << line_sel)) == '0);
-  end
-
-  // Form the request
+  // Form the burst request
   always_comb begin
     logic [GroupByteW+1:0] diff;
-    diff  = '0;
-    port  = '0;
+    diff = (GroupByteW + 2)'(cur_q[GroupByteW-1:0]) - (GroupByteW + 2)'(desc.base[GroupByteW-1:0])
+        - ((GroupByteW + 2)'(uop_q) << RegLog);
     req_o = '0;
-    if (buf_any) begin
-      req_o.epoch = buf_head.epoch;
-      req_o.moq = buf_head.moq;
-      req_o.uop = buf_head.uop;
-      req_o.addr = {buf_head.line[line_sel], LineOffsetW'(0)};
-      req_o.beats_m1 = '0;
-      req_o.early = !ent_disp_i[buf_head.moq][buf_head.uop];
-      req_o.mapped = 1'b1;
-      req_o.elem = vl_t'({buf_head.block, line_lo});
-      req_o.count_m1 = line_hi - line_lo;
-      req_o.members = line_kmask;
-      req_o.words = buf_head.words;
-      port = (NumPorts > 1) ? PortW'(buf_head.line[line_sel][8]) : '0;
-    end else begin
-      diff = (GroupByteW + 2)'(cur_q[GroupByteW-1:0]) - (GroupByteW + 2)'(desc.base[GroupByteW-1:0])
-          - ((GroupByteW + 2)'(uop_q) << RegLog);
-      req_o.epoch = desc.epoch;
-      req_o.moq = idx;
-      req_o.uop = uop_q;
-      req_o.addr = cur_q;
-      req_o.beats_m1 = burst_beats_m1;
-      req_o.ofs = ofs_t'($signed(diff) >>> 2);
-      req_o.early = !ent_disp_i[idx][uop_q];
-      port = (NumPorts > 1) ? PortW'(cur_q[8]) : '0;
-    end
+    req_o.epoch = desc.epoch;
+    req_o.moq = idx;
+    req_o.uop = uop_q;
+    req_o.addr = cur_q;
+    req_o.beats_m1 = burst_beats_m1;
+    req_o.ofs = ofs_t'($signed(diff) >>> 2);
+    req_o.early = !ent_disp_i[idx][uop_q];
+    port = (NumPorts > 1) ? PortW'(cur_q[8]) : '0;
   end
 
   always_comb begin
     req_valid_o = '0;
-    if (buf_any || state_q == AgBurst) req_valid_o[port] = 1'b1;
+    if (state_q == AgBurst) req_valid_o[port] = 1'b1;
   end
 
   assign emit = |(req_valid_o & req_ready_i);
-  assign line_emit = emit && buf_any;
 
   assign ag_ptr_o = ptr_q;
   assign ag_busy_o = (state_q != AgIdle);
+
+  // Report the oldest micro-op still being generated
   always_comb begin
     unique case (state_q)
-      AgElem:  ag_uop_o = elem_uop;
-      AgSend:  ag_uop_o = grp_uop_q;
+      AgStride: begin
+        if (s2_valid_q && s2_any_q) ag_uop_o = s2_uop_q;
+        else if (s1_valid_q) ag_uop_o = s1_q.uop;
+        else ag_uop_o = s_more ? uop_idx_t'(elem_q >> elem_log) : uop_idx_t'(UopsPerInsn - 1);
+      end
       AgIndex: ag_uop_o = idx_uop_i;
       default: ag_uop_o = uop_q;
     endcase
   end
-  assign ag_fault_o = (state_q == AgElem) && !elem_end && (elem_mis || elem_out);
-  assign ag_fault_elem_o = elem_q;
-  assign ag_fault_mis_o = elem_mis;
+
+  assign ag_fault_o = s2_fault && s1_valid_q && s_advance;
+  assign ag_fault_elem_o = s2_fault_elem;
+  assign ag_fault_mis_o = s2_fault_mis;
 
   // Count one pending line per burst beat and per sorter group
   // The last line of a sorted group takes over the count of its group, so a micro-op's count
   // stays above zero from the sorter entry until its last line is written.
-  assign ag_cnt_valid_o = (emit && !buf_any) || grp_emit;
-  assign ag_cnt_uop_o = grp_emit ? grp_uop_q : uop_q;
-  assign ag_cnt_beats_o = grp_emit ? 3'd1 : {1'b0, burst_beats_m1} + 3'd1;
-  assign srt_cnt_valid_o = line_emit && !line_last;
-  assign srt_cnt_moq_o = buf_head.moq;
-  assign srt_cnt_uop_o = buf_head.uop;
-  assign srt_pop = line_emit && line_last;
+  assign ag_cnt_valid_o = emit || (grp_valid_o && grp_ready_i);
+  assign ag_cnt_uop_o = (state_q == AgStride) ? s2_uop_q : uop_q;
+  assign ag_cnt_beats_o = (state_q == AgStride) ? 3'd1 : {1'b0, burst_beats_m1} + 3'd1;
 
-  // Convert a sorted group for the line requests
-  sorted_t srt_new;
-  group_tag_t srt_tag;
-  assign srt_tag = srt_i.tag;
-  always_comb begin
-    srt_new.epoch = srt_i.epoch;
-    srt_new.moq = srt_tag.moq;
-    srt_new.uop = srt_tag.uop;
-    srt_new.block = srt_i.slots[0].elem[ElemW-1:GroupIdxW];
-    srt_new.words = '0;
-    srt_new.heads = '0;
-    srt_new.members = '0;
-    for (int s = 0; s < SorterWidth; s++) begin
-      srt_new.line[s]  = srt_i.slots[s].addr[AddrW-1:LineOffsetW];
-      srt_new.heads[s] = srt_i.slots[s].line_head;
-      if (srt_i.slots[s].valid) begin
-        srt_new.words[srt_i.slots[s].elem[GroupIdxW-1:0]] =
-            srt_i.slots[s].addr[LineOffsetW-1:LineOffsetW-WordIdxW];
-      end
-      for (int t = 0; t < SorterWidth; t++) begin
-        if (srt_i.slots[s].line_members[t]) begin
-          srt_new.members[s][srt_i.slots[t].elem[GroupIdxW-1:0]] = 1'b1;
-        end
-      end
-    end
-  end
-
-  // Count groups in the sorter and the buffer
-  // A unit-stride load starts only when none is left, so that each context's reads go out in
-  // program order and its delivery queue never waits on a younger load.
+  // Strided pipeline registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q <= '0;
+      s1_valid_q <= 1'b0;
+      s1_q <= '0;
+      s2_valid_q <= 1'b0;
+      s2_any_q <= 1'b0;
+      s2_uop_q <= '0;
+      s2_elems_q <= '0;
     end else if (flush_i) begin
-      held_q <= '0;
-    end else begin
-      held_q <= held_q + SortCntW'(grp_emit) + SortCntW'(idx_sent_i) - SortCntW'(srt_pop);
-    end
-  end
-
-  // Sorted group buffer
-  // Groups enter the sorter only while this buffer has room for them, so a push never meets a
-  // full buffer and the head entry, whose line heads are cleared as they go out, is never written.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      buf_q <= '0;
-      buf_count_q <= '0;
-      buf_rd_q <= '0;
-      buf_wr_q <= '0;
-    end else if (flush_i) begin
-      buf_count_q <= '0;
-      buf_rd_q <= '0;
-      buf_wr_q <= '0;
-    end else begin
-      if (srt_valid_i) begin
-        buf_q[buf_wr_q] <= srt_new;
-        buf_wr_q <= buf_wr_q + 1'b1;
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+    end else if (s_advance) begin
+      s1_valid_q <= s_issue;
+      if (s_issue) s1_q <= s1_d;
+      s2_valid_q <= s1_valid_q;
+      if (s1_valid_q) begin
+        s2_any_q   <= s2_any_d;
+        s2_uop_q   <= s1_q.uop;
+        s2_elems_q <= s2_elems_d;
       end
-      if (line_emit) buf_q[buf_rd_q].heads[line_sel] <= 1'b0;
-      if (srt_pop) buf_rd_q <= buf_rd_q + 1'b1;
-      buf_count_q <= buf_count_q + (BufPtrW + 1)'(srt_valid_i) - (BufPtrW + 1)'(srt_pop);
     end
   end
 
@@ -364,15 +317,15 @@ module sph_lsq_agen
       last_q <= '0;
       acc_q <= '0;
       bound_q <= '0;
+      empty_q <= 1'b0;
       elem_q <= '0;
       bit_q <= '0;
-      grp_q <= '0;
-      grp_uop_q <= '0;
-      grp_last_q <= 1'b0;
+      mult_q <= '0;
+      mult_cnt_q <= '0;
+      cut_q <= 1'b0;
     end else if (flush_i && ((ptr_q - head_i) >= (commit_i - head_i))) begin
       state_q <= AgIdle;
       ptr_q   <= flush_tail_i;
-      grp_q   <= '0;
     end else begin
       unique case (state_q)
         AgIdle: begin
@@ -380,16 +333,22 @@ module sph_lsq_agen
             if (!is_load) begin
               ptr_q <= ptr_q + 1'b1;
             end else if (!ent_blocked_i[idx]) begin
+              logic [AddrW:0] last;
+              last = {1'b0, cfg_i.win_bound} - (desc.eew64 ? (AddrW + 1)'(8) : (AddrW + 1)'(4));
               uop_q <= '0;
               if (desc.mode == MemUnit) begin
-                if (held_q == '0) state_q <= AgSetup;
+                if (held_i == '0) state_q <= AgSetup;
               end else if (is_indexed) begin
                 state_q <= AgIndex;
               end else begin
-                bound_q <= cfg_i.win_bound - (desc.eew64 ? addr_t'(8) : addr_t'(4));
-                elem_q  <= desc.vstart;
-                acc_q   <= '0;
-                bit_q   <= VlW[$clog2(VlW+1)-1:0];
+                bound_q <= last[AddrW-1:0];
+                empty_q <= last[AddrW];
+                elem_q <= start_elem;
+                acc_q <= '0;
+                bit_q <= VlW[$clog2(VlW+1)-1:0];
+                mult_q <= '0;
+                mult_cnt_q <= CountW'(1);
+                cut_q <= 1'b0;
                 state_q <= AgScale;
               end
             end
@@ -412,7 +371,7 @@ module sph_lsq_agen
         end
 
         AgBurst: begin
-          if (emit && !buf_any) begin
+          if (emit) begin
             cur_q <= cur_q + (addr_t'(burst_beats_m1) + 1'b1) * addr_t'(LineBytes);
             if (burst_last) begin
               if ({1'b0, uop_q} + 1'b1 >= desc.nregs) begin
@@ -426,50 +385,33 @@ module sph_lsq_agen
           end
         end
 
-        // Multiply vstart by the stride one bit per cycle
+        // Build the stride multiples and the first group's offset, one add each per cycle
         AgScale: begin
-          if (bit_q == '0) begin
-            state_q <= AgStart;
-          end else begin
+          if (bit_q != '0) begin
             acc_q <= (acc_q << 1) + (scale_bit ? desc.stride[AddrW-1:0] : '0);
             bit_q <= bit_q - 1'b1;
           end
-        end
-
-        AgStart: begin
-          cur_q   <= desc.base + acc_q;
-          state_q <= AgElem;
-        end
-
-        // Collect one element per cycle into its aligned group
-        AgElem: begin
-          if (elem_end || elem_mis || elem_out) begin
-            grp_last_q <= 1'b1;
-            if (!grp_any) begin
-              ptr_q   <= ptr_q + 1'b1;
-              state_q <= AgIdle;
-            end else begin
-              state_q <= AgSend;
-            end
-          end else begin
-            grp_q[elem_q[GroupIdxW-1:0]] <= '{valid: 1'b1, addr: cur_q, elem: elem_t'(elem_q)};
-            grp_uop_q <= elem_uop;
-            grp_last_q <= 1'b0;
-            elem_q <= elem_q + 1'b1;
-            cur_q <= cur_q + desc.stride[AddrW-1:0];
-            if (elem_q[GroupIdxW-1:0] == '1) state_q <= AgSend;
+          if (int'(mult_cnt_q) < SorterWidth) begin
+            mult_q[mult_cnt_q[GroupLog-1:0]] <= mult_q[mult_cnt_q[GroupLog-1:0]-1'b1]
+                + desc.stride[AddrW-1:0];
+            mult_cnt_q <= mult_cnt_q + 1'b1;
+          end
+          if (bit_q == '0 && int'(mult_cnt_q) >= SorterWidth) begin
+            cur_q   <= desc.base + acc_q;
+            state_q <= AgStride;
           end
         end
 
-        AgSend: begin
-          if (grp_emit) begin
-            grp_q <= '0;
-            if (grp_last_q) begin
-              ptr_q   <= ptr_q + 1'b1;
-              state_q <= AgIdle;
-            end else begin
-              state_q <= AgElem;
-            end
+        // Send one aligned group of elements per cycle
+        AgStride: begin
+          if (s_issue) begin
+            elem_q <= elem_q + vl_t'(SorterWidth);
+            cur_q  <= cur_q + (desc.stride[AddrW-1:0] << GroupLog);
+          end
+          if (ag_fault_o) cut_q <= 1'b1;
+          if (!s_more && !s1_valid_q && !(s2_valid_q && s2_any_q)) begin
+            ptr_q   <= ptr_q + 1'b1;
+            state_q <= AgIdle;
           end
         end
 
@@ -488,6 +430,6 @@ module sph_lsq_agen
 
   // Fields that address generation does not read
   logic unused_fields;
-  assign unused_fields = ^{cfg_i, desc, srt_i, srt_tag.spare, idx_busy_i};
+  assign unused_fields = ^{cfg_i, desc};
 
 endmodule

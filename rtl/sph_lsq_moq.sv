@@ -31,6 +31,7 @@ module sph_lsq_moq
     output logic      [MoqEntries-1:0]                  ent_ready_o,
     output logic      [MoqEntries-1:0]                  ent_blocked_o,
     output logic      [MoqEntries-1:0][UopsPerInsn-1:0] ent_disp_o,
+    output rob_idx_t  [MoqEntries-1:0][UopsPerInsn-1:0] ent_rob_o,
     input  moq_ptr_t                                    ag_ptr_i,
     input  logic                                        ag_busy_i,
     input  uop_idx_t                                    ag_uop_i,
@@ -40,7 +41,7 @@ module sph_lsq_moq
     input  logic                                        ag_cnt_valid_i,
     input  uop_idx_t                                    ag_cnt_uop_i,
     input  logic      [           2:0]                  ag_cnt_beats_i,
-    input  logic                                        srt_cnt_valid_i,
+    input  logic      [           2:0]                  srt_cnt_i,
     input  moq_idx_t                                    srt_cnt_moq_i,
     input  uop_idx_t                                    srt_cnt_uop_i,
     input  logic                                        idx_sent_i,
@@ -70,6 +71,10 @@ module sph_lsq_moq
     input  logic     [NumPorts-1:0] burst_dec_i,
     input  moq_idx_t [NumPorts-1:0] burst_dec_moq_i,
 
+    // Mask of the micro-op being reported
+    output rob_idx_t                      wk_rob_o,
+    input  logic     [MaxElemsPerReg-1:0] wk_mask_i,
+
     // Reports
     output logic                  rpt_valid_o,
     output logic                  rpt_post_o,
@@ -80,6 +85,7 @@ module sph_lsq_moq
 );
 
   localparam int N = MoqEntries;
+  localparam int MaskIdxW = $clog2(MaxElemsPerReg);
 
   typedef enum logic [1:0] {
     WkIdle,
@@ -200,6 +206,7 @@ module sph_lsq_moq
   assign ent_desc_o = desc_q;
   assign ent_ready_o = ready_q & valid_q;
   assign ent_disp_o = disp_q;
+  assign ent_rob_o = rob_q;
 
   always_comb begin
     for (int j = 0; j < N; j++) begin
@@ -334,6 +341,7 @@ module sph_lsq_moq
     end
   end
 
+  assign wk_rob_o = rob_q[wk_idx][wk_uop_q];
   assign sdb_look_moq_o = wk_idx;
   assign sdb_look_uop_o = wk_uop_q;
 
@@ -359,10 +367,12 @@ module sph_lsq_moq
       rpt_post_data_o[g].row = wk_row_q;
       for (int h = 0; h < LgHalves; h++) begin
         logic [VlW+1:0] elem;
+        logic [MaskIdxW-1:0] mask_idx;
         elem = ((VlW + 2)'(wk_uop_q) << wk_log)
             + ((VlW + 2)'((int'(wk_row_q) * RowHalvesLsq + g * LgHalves + h)) >> (wk_desc.eew64 ? 1 : 0));
+        mask_idx = MaskIdxW'(elem) & MaskIdxW'((1 << wk_log) - 1);
         rpt_post_data_o[g].delivered[h] = (elem >= (VlW + 2)'(wk_desc.vstart))
-            && (elem < (VlW + 2)'(body_hi));
+            && (elem < (VlW + 2)'(body_hi)) && wk_mask_i[mask_idx];
       end
     end
     if (wk_state_q == WkIdle && wk_q != tail_q && valid_q[wk_idx] && ready_q[wk_idx]
@@ -485,8 +495,8 @@ module sph_lsq_moq
           if (ag_cnt_valid_i && ag_ptr_i[MoqW-1:0] == MoqW'(j) && ag_cnt_uop_i == UopW'(u)) begin
             count = count + LineCntW'(ag_cnt_beats_i);
           end
-          if (srt_cnt_valid_i && srt_cnt_moq_i == MoqW'(j) && srt_cnt_uop_i == UopW'(u)) begin
-            count = count + 1'b1;
+          if (srt_cnt_moq_i == MoqW'(j) && srt_cnt_uop_i == UopW'(u)) begin
+            count = count + LineCntW'(srt_cnt_i);
           end
           if (idx_sent_i && idx_sent_moq_i == MoqW'(j) && idx_sent_uop_i == UopW'(u)) begin
             count = count + 1'b1;

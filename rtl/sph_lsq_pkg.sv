@@ -19,7 +19,7 @@ package sph_lsq_pkg;
   localparam int WrTrkCntW = $clog2(NumWrTrk + 1);
   localparam int SdbCntW = $clog2(NumSdbSlots + 1);
   localparam int ReqFifoDepth = 2;
-  localparam int SortBufDepth = 2;
+  localparam int SortBufDepth = 32;
   localparam int SortCntW = $clog2(SortBufDepth) + 1;
   localparam int GroupIdxW = $clog2(SorterWidth);
   localparam int WordIdxW = $clog2(LineWords);
@@ -42,9 +42,9 @@ package sph_lsq_pkg;
   } group_tag_t;
 
   // Read burst request, context to read port
-  // A mapped request is one line that serves the elements of members between elem and
-  // elem + count_m1, and words gives the line word of each element by its number modulo the
-  // sorter width.
+  // A mapped request is one line, or two adjacent lines of one chunk, serving the elements of
+  // members between elem and elem + count_m1 (second_* for the second line). words gives the
+  // line word of each element by its number modulo the sorter width.
   typedef struct packed {
     epoch_t epoch;
     moq_idx_t moq;
@@ -57,6 +57,9 @@ package sph_lsq_pkg;
     vl_t elem;
     group_idx_t count_m1;
     group_mask_t members;
+    vl_t second_elem;
+    group_idx_t second_count_m1;
+    group_mask_t second_members;
     word_map_t words;
   } rd_req_t;
 

@@ -12,6 +12,8 @@ module sph_lsq_rdidx
     input logic     [NumCtx-1:0] flush_i,
 
     // Index rows from the lane groups
+    input  logic                    disp_valid_i,
+    input  uop_t                    disp_uop_i,
     input  xfer_data_t [ NumLg-1:0] xfer_i,
     output logic       [NumCtx-1:0] idx_free_o,
 
@@ -20,9 +22,14 @@ module sph_lsq_rdidx
     input  moq_idx_t  [NumCtx-1:0]               start_moq_i,
     input  mem_desc_t [NumCtx-1:0]               start_desc_i,
     input  logic      [NumCtx-1:0][SortCntW-1:0] held_i,
-    output logic      [NumCtx-1:0]               busy_o,
     output uop_idx_t  [NumCtx-1:0]               uop_o,
     output logic      [NumCtx-1:0]               done_o,
+
+    // Mask bits of each context's next group
+    input  rob_idx_t [NumCtx-1:0][    MoqEntries-1:0][UopsPerInsn-1:0] ent_rob_i,
+    output rob_idx_t [NumCtx-1:0]                                      mask_rob_o,
+    input  logic     [NumCtx-1:0]                                      mask_ready_i,
+    input  logic     [NumCtx-1:0][MaxElemsPerReg-1:0]                  mask_bits_i,
 
     // Groups to the sorter
     output logic    grp_valid_o,
@@ -66,6 +73,7 @@ module sph_lsq_rdidx
     logic [4:0] offset;
     vl_t elem0;
     logic [GroupLogMax:0] width;
+    logic [SorterWidth-1:0] mask;
   } grp_meta_t;
 
   // Per-context walk state
@@ -174,6 +182,7 @@ module sph_lsq_rdidx
       logic [StepW:0] groups;
       logic present;
       logic room;
+      logic mask_ok;
       e_log = elem_log(desc_q[c].eew64);
       k_log = row_elem_log(desc_q[c].idx64);
       g_log = group_log(desc_q[c].idx64);
@@ -186,7 +195,9 @@ module sph_lsq_rdidx
       want_step[c] = step_t'(grp_elem >> k_log);
       present = (arrived_q[c][rd_slot_q[c]][want_step[c]] == '1);
       room = ((SortCntW + 1)'(held_i[c]) + (SortCntW + 1)'(in_pipe[c])) < (SortCntW + 1)'(SortBufDepth);
-      want[c] = act_q[c] && !uop_end_q[c] && !dead[c] && present && room;
+      mask_rob_o[c] = ent_rob_i[c][moq_q[c]][uop_q[c]];
+      mask_ok = !desc_q[c].masked || mask_ready_i[c];
+      want[c] = act_q[c] && !uop_end_q[c] && !dead[c] && present && room && mask_ok;
       want_meta[c].ctx = ctx_t'(c);
       want_meta[c].epoch = desc_q[c].epoch;
       want_meta[c].moq = moq_q[c];
@@ -196,6 +207,7 @@ module sph_lsq_rdidx
       want_meta[c].offset = 5'(grp_elem & ((VlW + 2)'(1 << k_log) - 1'b1));
       want_meta[c].elem0 = vl_t'(uop_lo + grp_elem);
       want_meta[c].width = (GroupLogMax + 1)'(1 << g_log);
+      want_meta[c].mask = SorterWidth'(mask_bits_i[c] >> grp_elem);
     end
   end
 
@@ -221,6 +233,18 @@ module sph_lsq_rdidx
   assign issue = advance && pick_valid;
   assign issue_addr = ram_addr_t'({pick, rd_slot_q[pick], want_step[pick]});
 
+  // Mark the micro-ops whose index rows are for this reader
+  // Index rows of stores travel the same path into their store data slots.
+  logic [NumCtx-1:0][RobEntries-1:0] load_rob_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_rob_q <= '0;
+    end else if (disp_valid_i) begin
+      load_rob_q[disp_uop_i.ctx][disp_uop_i.rob] <= disp_uop_i.idx_valid
+          && (disp_uop_i.op == OpLoad);
+    end
+  end
+
   // Index row buffers, one per lane group
   logic [NumLg-1:0] ram_wr_en;
   ram_addr_t [NumLg-1:0] ram_wr_addr;
@@ -237,7 +261,7 @@ module sph_lsq_rdidx
     ctx_t ctx;
     assign ctx = xfer_i[g].ctx;
     assign live = xfer_i[g].valid && (xfer_i[g].kind == XferIndex) && !flush_i[ctx]
-        && (xfer_i[g].epoch == epoch_i[ctx]);
+        && (xfer_i[g].epoch == epoch_i[ctx]) && load_rob_q[ctx][xfer_i[g].rob];
     assign ram_wr_en[g] = live;
     assign ram_wr_addr[g] = ram_addr_t'({ctx, wr_slot_q[ctx][g], wr_step_q[ctx][g]});
 
@@ -294,7 +318,7 @@ module sph_lsq_rdidx
       logic out;
       elem = b_q.elem0 + vl_t'(i);
       body = ((GroupLogMax + 1)'(i) < b_q.width) && (elem >= desc_q[b_q.ctx].vstart)
-          && (elem < desc_q[b_q.ctx].vl);
+          && (elem < desc_q[b_q.ctx].vl) && b_q.mask[i];
       mis = b_q.eew64 ? (b_addr_q[i][2:0] != '0) : (b_addr_q[i][1:0] != '0);
       out = (b_addr_q[i][XlenW-1:AddrW] != '0) || empty_q[b_q.ctx]
           || (b_addr_q[i][AddrW-1:0] < cfg_i[b_q.ctx].win_base)
@@ -323,7 +347,6 @@ module sph_lsq_rdidx
   // Report the oldest micro-op each context still has in progress
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      busy_o[c] = act_q[c];
       if (c_valid_q && c_any_q && c_q.ctx == ctx_t'(c)) begin
         uop_o[c] = c_q.uop;
       end else if (b_valid_q && b_q.ctx == ctx_t'(c)) begin
@@ -489,6 +512,6 @@ module sph_lsq_rdidx
 
   // Descriptor fields that the walk does not read
   logic unused_fields;
-  assign unused_fields = ^{cfg_i, start_desc_i, desc_q, c_q};
+  assign unused_fields = ^{cfg_i, start_desc_i, desc_q, c_q, disp_uop_i};
 
 endmodule

@@ -12,6 +12,7 @@ module sph_lsq_rdport
     input logic     [NumCtx-1:0] flush_i,
 
     // Requests per context
+    input  logic    [NumCtx-1:0][MoqEntries-1:0][UopsPerInsn-1:0] disp_i,
     input  logic    [NumCtx-1:0] req_valid_i,
     input  rd_req_t [NumCtx-1:0] req_i,
     output logic    [NumCtx-1:0] req_ready_o,
@@ -64,6 +65,7 @@ module sph_lsq_rdport
   } line_meta_t;
 
   typedef struct packed {
+    group_mask_t second_members;
     group_mask_t members;
     word_map_t   words;
   } line_map_t;
@@ -109,6 +111,7 @@ module sph_lsq_rdport
 
   // Line pipeline
   logic fetch_valid_q;
+  logic fetch_second_q;
   line_meta_t fetch_meta_q;
   line_meta_t [1:0] line_meta_q;
   logic [1:0][LineW-1:0] line_data_q;
@@ -135,6 +138,13 @@ module sph_lsq_rdport
   logic [NumCtx-1:0] rq_valid;
   logic [NumCtx-1:0] rq_stale;
   logic [NumCtx-1:0] rq_fit;
+  logic [NumCtx-1:0] rq_early;
+
+  // Look up dispatch at the queue head, since a request queued early may be dispatched by now
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) rq_early[c] = !disp_i[c][rq_head[c].moq][rq_head[c].uop];
+  end
+
   logic [NumCtx-1:0][2:0] rq_cost;
   logic [NumCtx-1:0][WeightW-1:0] arb_weight;
   logic [NumCtx-1:0][CreditW-1:0] arb_burst;
@@ -157,7 +167,7 @@ module sph_lsq_rdport
       rq_stale[c] = rq_valid[c] && (rq_head[c].epoch != epoch_i[c]);
       rq_cost[c] = {1'b0, rq_head[c].beats_m1} + 3'd1;
       others = unused_total - (RdTrkCntW + 3)'(unused_min[c]);
-      reserve = rq_head[c].early ? (RdTrkCntW + 3)'(8) : '0;
+      reserve = rq_early[c] ? (RdTrkCntW + 3)'(8) : '0;
       limit = (RdTrkCntW + 3)'(cfg_i[c].rdtrk_min) + (RdTrkCntW + 3)'(cfg_i[c].rdtrk_cap);
       rq_fit[c] = ((RdTrkCntW + 3)'(free_count_q) >= others + reserve + (RdTrkCntW + 3)'(rq_cost[c]))
           && ((RdTrkCntW + 3)'(held_q[c]) + (RdTrkCntW + 3)'(rq_cost[c]) + reserve <= limit);
@@ -237,15 +247,24 @@ module sph_lsq_rdport
   rd_trk_t pick_trk;
   logic free_push;
 
-  dq_entry_t [NumCtx-1:0] dq_head;
+  // Look up the head of every delivery order one cycle ahead
+  // The candidate is formed from the pointers as they will be after this cycle, so that the
+  // crossbar pick and the line buffer read start from registers.
+  logic [NumCtx-1:0] cand_valid_q;
+  rd_trk_t [NumCtx-1:0] cand_trk_q;
+  rd_trk_t [NumCtx-1:0] cand_id_q;
+  logic [NumCtx-1:0][1:0] cand_beat_q;
+  logic [NumCtx-1:0][1:0] cand_beats_m1_q;
+  moq_idx_t [NumCtx-1:0] cand_moq_q;
+  uop_idx_t [NumCtx-1:0] cand_uop_q;
+
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      dq_head[c] = dq_q[c][dq_rd_q[c][ArIdW-1:0]];
-      cur_trk[c] = id_map_q[dq_head[c].id][dq_beat_q[c]];
-      cur_valid[c] = (dq_rd_q[c] != dq_wr_q[c]) && trk_ret_q[cur_trk[c]];
-      cur_stale[c] = trk_drop_q[cur_trk[c]];
-      look_moq_o[c] = trk_moq_q[cur_trk[c]];
-      look_uop_o[c] = trk_uop_q[cur_trk[c]];
+      cur_trk[c] = cand_trk_q[c];
+      cur_valid[c] = cand_valid_q[c] && trk_ret_q[cand_trk_q[c]];
+      cur_stale[c] = trk_drop_q[cand_trk_q[c]];
+      look_moq_o[c] = cand_moq_q[c];
+      look_uop_o[c] = cand_uop_q[c];
     end
   end
 
@@ -323,7 +342,12 @@ module sph_lsq_rdport
   );
 
   // Elements and words served by a mapped line
-  assign map_wdata = '{members: ar_req_sel.members, words: ar_req_sel.words};
+  // Keep one entry per burst under its ID, so that both lines of a mapped pair find it
+  assign map_wdata = '{
+          second_members: ar_req_sel.second_members,
+          members: ar_req_sel.members,
+          words: ar_req_sel.words
+      };
 
   sph_ram_1r1w #(
       .Depth(T),
@@ -331,10 +355,10 @@ module sph_lsq_rdport
   ) u_map_ram (
       .clk_i    (clk_i),
       .rd_en_i  (xb_take && !cur_stale[xb_grant_idx]),
-      .rd_addr_i(pick_trk),
+      .rd_addr_i(cand_id_q[xb_grant_idx]),
       .rd_data_o(map_rdata),
       .wr_en_i  (ar_take && ar_req_sel.mapped),
-      .wr_addr_i(new_trk[0]),
+      .wr_addr_i(new_trk[ar_req_sel.beats_m1]),
       .wr_data_i(map_wdata)
   );
 
@@ -528,8 +552,9 @@ module sph_lsq_rdport
             trk_uop_q[new_trk[i]] <= ar_req_sel.uop;
             trk_ofs_q[new_trk[i]] <= ar_req_sel.ofs + ofs_t'(i * LineWords);
             trk_mapped_q[new_trk[i]] <= ar_req_sel.mapped;
-            trk_elem_q[new_trk[i]] <= ar_req_sel.elem;
-            trk_count_m1_q[new_trk[i]] <= ar_req_sel.count_m1;
+            trk_elem_q[new_trk[i]] <= (i == 0) ? ar_req_sel.elem : ar_req_sel.second_elem;
+            trk_count_m1_q[new_trk[i]] <= (i == 0) ? ar_req_sel.count_m1
+                                                   : ar_req_sel.second_count_m1;
             trk_ctx_q[new_trk[i]] <= ctx_t'(ar_grant_idx);
             trk_live_q[new_trk[i]] <= 1'b1;
             trk_drop_q[new_trk[i]] <= flush_i[ar_grant_idx];
@@ -556,6 +581,27 @@ module sph_lsq_rdport
   end
 
   // Delivery order
+  logic [NumCtx-1:0][QPtrW-1:0] dq_rd_d;
+  logic [NumCtx-1:0][QPtrW-1:0] dq_wr_d;
+  logic [NumCtx-1:0][1:0] dq_beat_d;
+  logic [NumCtx-1:0] dq_push;
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      dq_push[c]   = ar_take && ar_grant[c];
+      dq_rd_d[c]   = dq_rd_q[c];
+      dq_beat_d[c] = dq_beat_q[c];
+      dq_wr_d[c]   = dq_wr_q[c] + QPtrW'(dq_push[c]);
+      if (xb_take && xb_grant[c]) begin
+        if (dq_beat_q[c] == cand_beats_m1_q[c]) begin
+          dq_beat_d[c] = '0;
+          dq_rd_d[c]   = dq_rd_q[c] + 1'b1;
+        end else begin
+          dq_beat_d[c] = dq_beat_q[c] + 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dq_q <= '0;
@@ -564,20 +610,49 @@ module sph_lsq_rdport
       dq_beat_q <= '0;
     end else begin
       for (int c = 0; c < NumCtx; c++) begin
-        if (ar_take && ar_grant[c]) begin
+        if (dq_push[c]) begin
           dq_q[c][dq_wr_q[c][ArIdW-1:0]] <= '{
               id: new_trk[ar_req_sel.beats_m1],
               beats_m1: ar_req_sel.beats_m1
           };
-          dq_wr_q[c] <= dq_wr_q[c] + 1'b1;
         end
-        if (xb_take && xb_grant[c]) begin
-          if (dq_beat_q[c] == dq_head[c].beats_m1) begin
-            dq_beat_q[c] <= '0;
-            dq_rd_q[c]   <= dq_rd_q[c] + 1'b1;
-          end else begin
-            dq_beat_q[c] <= dq_beat_q[c] + 1'b1;
-          end
+        dq_rd_q[c]   <= dq_rd_d[c];
+        dq_wr_q[c]   <= dq_wr_d[c];
+        dq_beat_q[c] <= dq_beat_d[c];
+      end
+    end
+  end
+
+  // Next head of each delivery order, taking a burst pushed in this cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_valid_q <= '0;
+      cand_trk_q <= '0;
+      cand_id_q <= '0;
+      cand_beat_q <= '0;
+      cand_beats_m1_q <= '0;
+      cand_moq_q <= '0;
+      cand_uop_q <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        dq_entry_t entry;
+        rd_trk_t   trk;
+        cand_valid_q[c] <= (dq_rd_d[c] != dq_wr_d[c]);
+        cand_beat_q[c]  <= dq_beat_d[c];
+        if (dq_push[c] && (dq_rd_d[c] == dq_wr_q[c])) begin
+          cand_id_q[c] <= new_trk[ar_req_sel.beats_m1];
+          cand_trk_q[c] <= new_trk[dq_beat_d[c]];
+          cand_beats_m1_q[c] <= ar_req_sel.beats_m1;
+          cand_moq_q[c] <= ar_req_sel.moq;
+          cand_uop_q[c] <= ar_req_sel.uop;
+        end else begin
+          entry = dq_q[c][dq_rd_d[c][ArIdW-1:0]];
+          trk   = id_map_q[entry.id][dq_beat_d[c]];
+          cand_id_q[c] <= entry.id;
+          cand_trk_q[c] <= trk;
+          cand_beats_m1_q[c] <= entry.beats_m1;
+          cand_moq_q[c] <= trk_moq_q[trk];
+          cand_uop_q[c] <= trk_uop_q[trk];
         end
       end
     end
@@ -587,6 +662,7 @@ module sph_lsq_rdport
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetch_valid_q <= 1'b0;
+      fetch_second_q <= 1'b0;
       fetch_meta_q <= '0;
       line_meta_q <= '0;
       line_data_q <= '0;
@@ -597,12 +673,14 @@ module sph_lsq_rdport
       row_q <= '0;
       acc_q <= '0;
     end else begin
-      fetch_valid_q <= xb_take && !cur_stale[xb_grant_idx];
+      fetch_valid_q  <= xb_take && !cur_stale[xb_grant_idx];
+      fetch_second_q <= (cand_beat_q[xb_grant_idx] != '0);
       if (xb_take) fetch_meta_q <= pick_meta;
       if (fetch_valid_q) begin
         line_meta_q[line_wr_q] <= fetch_meta_q;
         line_meta_q[line_wr_q].words <= map_rdata.words;
-        line_meta_q[line_wr_q].members <= map_rdata.members;
+        line_meta_q[line_wr_q].members <= fetch_second_q ? map_rdata.second_members
+                                                         : map_rdata.members;
         line_data_q[line_wr_q] <= ram_rdata;
         line_valid_q[line_wr_q] <= 1'b1;
         line_wr_q <= !line_wr_q;

@@ -38,7 +38,7 @@ package sph_pkg;
   localparam int RobEntries = 32;
   localparam int IqEntries = 16;
   localparam int SorterWidth = 16;
-  localparam int IdxJobSlots = 2;
+  localparam int IdxJobSlots = 4;
   localparam int MoqEntries = 16;
   localparam int XluJobsPerCtx = 1;
 

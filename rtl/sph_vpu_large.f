@@ -31,6 +31,8 @@ rtl/sph_lsq_ram.sv
 rtl/sph_lsq_moq.sv
 rtl/sph_lsq_agen.sv
 rtl/sph_lsq_rdidx.sv
+rtl/sph_lsq_rdsort.sv
+rtl/sph_lsq_rdmask.sv
 rtl/sph_lsq_rdport.sv
 rtl/sph_lsq_xbar.sv
 rtl/sph_lsq_sdb.sv

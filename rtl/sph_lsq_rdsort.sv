@@ -1,0 +1,313 @@
+// Sorted load groups and their line requests
+
+module sph_lsq_rdsort
+  import sph_pkg::*;
+  import sph_lsq_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [NumCtx-1:0] flush_i,
+
+    // Groups entering and leaving the sorter
+    input  logic     [NumCtx-1:0]               sent_i,
+    output logic     [NumCtx-1:0][SortCntW-1:0] held_o,
+    input  logic                                srt_valid_i,
+    input  isc_out_t                            srt_i,
+
+    // Dispatch state of each context
+    input logic [NumCtx-1:0][MoqEntries-1:0][UopsPerInsn-1:0] disp_i,
+
+    // Line requests
+    output logic    [NumCtx-1:0][NumPorts-1:0] req_valid_o,
+    output rd_req_t [NumCtx-1:0][NumPorts-1:0] req_o,
+    input  logic    [NumCtx-1:0][NumPorts-1:0] req_ready_i,
+
+    // Lines added to the pending count of a micro-op
+    output logic     [NumCtx-1:0][2:0] cnt_o,
+    output moq_idx_t [NumCtx-1:0]      cnt_moq_o,
+    output uop_idx_t [NumCtx-1:0]      cnt_uop_o
+);
+
+  localparam int LineOffsetW = $clog2(LineBytes);
+  localparam int BlockW = ElemW - GroupIdxW;
+  localparam int PtrW = $clog2(SortBufDepth);
+  localparam int RamDepth = NumCtx * SortBufDepth;
+  localparam int RamAddrW = $clog2(RamDepth);
+  localparam int CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
+  localparam int PortBit = $clog2(InterleaveBytes);
+
+  typedef logic [AddrW-1:LineOffsetW] line_addr_t;
+  typedef logic [PtrW-1:0] ptr_t;
+  typedef logic [RamAddrW-1:0] ram_addr_t;
+
+  // Sorted group as buffered, lines kept at their sorter slot
+  typedef struct packed {
+    epoch_t epoch;
+    moq_idx_t moq;
+    uop_idx_t uop;
+    logic [BlockW-1:0] block;
+    word_map_t words;
+    group_mask_t heads;
+    line_addr_t [SorterWidth-1:0] line;
+    group_mask_t [SorterWidth-1:0] members;
+  } group_rec_t;
+
+  // Convert the sorter output
+  group_rec_t srt_rec;
+  group_tag_t srt_tag;
+  assign srt_tag = srt_i.tag;
+  always_comb begin
+    srt_rec.epoch = srt_i.epoch;
+    srt_rec.moq = srt_tag.moq;
+    srt_rec.uop = srt_tag.uop;
+    srt_rec.block = srt_i.slots[0].elem[ElemW-1:GroupIdxW];
+    srt_rec.words = '0;
+    srt_rec.heads = '0;
+    srt_rec.members = '0;
+    for (int s = 0; s < SorterWidth; s++) begin
+      srt_rec.line[s]  = srt_i.slots[s].addr[AddrW-1:LineOffsetW];
+      srt_rec.heads[s] = srt_i.slots[s].line_head;
+      if (srt_i.slots[s].valid) begin
+        srt_rec.words[srt_i.slots[s].elem[GroupIdxW-1:0]] =
+            srt_i.slots[s].addr[LineOffsetW-1:LineOffsetW-WordIdxW];
+      end
+      for (int t = 0; t < SorterWidth; t++) begin
+        if (srt_i.slots[s].line_members[t]) begin
+          srt_rec.members[s][srt_i.slots[t].elem[GroupIdxW-1:0]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  logic srt_take;
+  ctx_t srt_ctx;
+  assign srt_ctx  = srt_i.ctx;
+  assign srt_take = srt_valid_i && !srt_i.store && !flush_i[srt_ctx];
+
+  // Per-context queues in one buffer
+  ptr_t [NumCtx-1:0] wr_ptr_q;
+  ptr_t [NumCtx-1:0] rd_ptr_q;
+  logic [NumCtx-1:0][PtrW:0] stored_q;
+  logic [NumCtx-1:0][SortCntW-1:0] held_q;
+  group_rec_t [NumCtx-1:0] head_q;
+  group_mask_t [NumCtx-1:0] left_q;
+  logic [NumCtx-1:0] head_valid_q;
+  logic fetch_valid_q;
+  logic [CtxIdxW-1:0] fetch_ctx_q;
+  logic [CtxIdxW-1:0] fetch_last_q;
+
+  group_rec_t ram_rd_data;
+  logic ram_rd_en;
+  ram_addr_t ram_rd_addr;
+
+  // Take the group just read as the head, or the one waiting
+  group_rec_t [NumCtx-1:0] cur;
+  group_mask_t [NumCtx-1:0] cur_left;
+  logic [NumCtx-1:0] cur_valid;
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      if (fetch_valid_q && fetch_ctx_q == CtxIdxW'(c)) begin
+        cur[c] = ram_rd_data;
+        cur_left[c] = ram_rd_data.heads;
+        cur_valid[c] = 1'b1;
+      end else begin
+        cur[c] = head_q[c];
+        cur_left[c] = left_q[c];
+        cur_valid[c] = head_valid_q[c];
+      end
+    end
+  end
+
+  // Send the lowest waiting line of each port
+  group_mask_t [NumCtx-1:0] sent_lines;
+  logic [NumCtx-1:0] pop;
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      sent_lines[c] = '0;
+      cnt_o[c] = '0;
+      for (int p = 0; p < NumPorts; p++) begin
+        group_mask_t waiting;
+        group_mask_t members;
+        group_idx_t sel;
+        group_idx_t lo;
+        group_idx_t hi;
+        group_idx_t next;
+        group_mask_t next_members;
+        group_idx_t next_lo;
+        group_idx_t next_hi;
+        logic next_found;
+        logic pair;
+        logic any;
+        waiting = '0;
+        for (int s = 0; s < SorterWidth; s++) begin
+          waiting[s] = cur_left[c][s] && ((NumPorts == 1) || (int'(cur[c].line[s][PortBit]) == p));
+        end
+        any = cur_valid[c] && (waiting != '0) && !flush_i[c];
+        sel = '0;
+        for (int s = SorterWidth - 1; s >= 0; s--) begin
+          if (waiting[s]) sel = group_idx_t'(s);
+        end
+        members = cur[c].members[sel];
+        lo = '0;
+        hi = '0;
+        for (int k = SorterWidth - 1; k >= 0; k--) begin
+          if (members[k]) lo = group_idx_t'(k);
+        end
+        for (int k = 0; k < SorterWidth; k++) begin
+          if (members[k]) hi = group_idx_t'(k);
+        end
+        // Pair the next line when it follows in the same chunk, as a two-beat burst
+        next = '0;
+        next_found = 1'b0;
+        for (int s = 0; s < SorterWidth; s++) begin
+          if (!next_found && cur_left[c][s] && (group_idx_t'(s) > sel)) begin
+            next = group_idx_t'(s);
+            next_found = 1'b1;
+          end
+        end
+        pair = next_found && (cur[c].line[next] == cur[c].line[sel] + 1'b1)
+            && (cur[c].line[sel][LineOffsetW+1:LineOffsetW] != 2'b11);
+        next_members = cur[c].members[next];
+        next_lo = '0;
+        next_hi = '0;
+        for (int k = SorterWidth - 1; k >= 0; k--) begin
+          if (next_members[k]) next_lo = group_idx_t'(k);
+        end
+        for (int k = 0; k < SorterWidth; k++) begin
+          if (next_members[k]) next_hi = group_idx_t'(k);
+        end
+
+        req_valid_o[c][p] = any;
+        req_o[c][p] = '0;
+        req_o[c][p].epoch = cur[c].epoch;
+        req_o[c][p].moq = cur[c].moq;
+        req_o[c][p].uop = cur[c].uop;
+        req_o[c][p].addr = {cur[c].line[sel], LineOffsetW'(0)};
+        req_o[c][p].beats_m1 = pair ? 2'd1 : 2'd0;
+        req_o[c][p].early = !disp_i[c][cur[c].moq][cur[c].uop];
+        req_o[c][p].mapped = 1'b1;
+        req_o[c][p].elem = vl_t'({cur[c].block, lo});
+        req_o[c][p].count_m1 = hi - lo;
+        req_o[c][p].members = members;
+        req_o[c][p].second_elem = vl_t'({cur[c].block, next_lo});
+        req_o[c][p].second_count_m1 = next_hi - next_lo;
+        req_o[c][p].second_members = pair ? next_members : '0;
+        req_o[c][p].words = cur[c].words;
+        if (any && req_ready_i[c][p]) begin
+          sent_lines[c][sel] = 1'b1;
+          if (pair) sent_lines[c][next] = 1'b1;
+          cnt_o[c] = cnt_o[c] + (pair ? 3'd2 : 3'd1);
+        end
+      end
+      pop[c] = cur_valid[c] && !flush_i[c] && ((cur_left[c] & ~sent_lines[c]) == '0);
+      if (pop[c]) cnt_o[c] = cnt_o[c] - 3'd1;
+      cnt_moq_o[c] = cur[c].moq;
+      cnt_uop_o[c] = cur[c].uop;
+    end
+  end
+
+  // Read the next group of one context
+  // A context reads when its head leaves in this cycle or is empty, so that a group whose
+  // lines all go out at once frees its place without a gap.
+  logic [NumCtx-1:0] fetch_need;
+  logic fetch;
+  logic [CtxIdxW-1:0] fetch_ctx;
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      fetch_need[c] = (stored_q[c] != '0) && !flush_i[c] && (!cur_valid[c] || pop[c]);
+    end
+    fetch = 1'b0;
+    fetch_ctx = '0;
+    for (int k = 1; k <= NumCtx; k++) begin
+      logic [CtxIdxW-1:0] c;
+      c = fetch_last_q + CtxIdxW'(k);
+      if (!fetch && fetch_need[c]) begin
+        fetch = 1'b1;
+        fetch_ctx = c;
+      end
+    end
+  end
+
+  assign ram_rd_en   = fetch;
+  assign ram_rd_addr = ram_addr_t'({fetch_ctx, rd_ptr_q[fetch_ctx]});
+
+  sph_ram_1r1w #(
+      .Depth(RamDepth),
+      .Width($bits(group_rec_t))
+  ) u_group_ram (
+      .clk_i    (clk_i),
+      .rd_en_i  (ram_rd_en),
+      .rd_addr_i(ram_rd_addr),
+      .rd_data_o(ram_rd_data),
+      .wr_en_i  (srt_take),
+      .wr_addr_i(ram_addr_t'({srt_ctx, wr_ptr_q[srt_ctx]})),
+      .wr_data_i(srt_rec)
+  );
+
+  // Queue pointers and counts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      stored_q <= '0;
+      held_q <= '0;
+      fetch_valid_q <= 1'b0;
+      fetch_ctx_q <= '0;
+      fetch_last_q <= CtxIdxW'(NumCtx - 1);
+    end else begin
+      fetch_valid_q <= fetch;
+      if (fetch) begin
+        fetch_ctx_q  <= fetch_ctx;
+        fetch_last_q <= fetch_ctx;
+      end
+      for (int c = 0; c < NumCtx; c++) begin
+        logic push;
+        logic take;
+        push = srt_take && (srt_ctx == ctx_t'(c));
+        take = fetch && (fetch_ctx == CtxIdxW'(c));
+        if (flush_i[c]) begin
+          wr_ptr_q[c] <= '0;
+          rd_ptr_q[c] <= '0;
+          stored_q[c] <= '0;
+          held_q[c]   <= '0;
+        end else begin
+          if (push) wr_ptr_q[c] <= wr_ptr_q[c] + 1'b1;
+          if (take) rd_ptr_q[c] <= rd_ptr_q[c] + 1'b1;
+          stored_q[c] <= stored_q[c] + (PtrW + 1)'(push) - (PtrW + 1)'(take);
+          held_q[c]   <= held_q[c] + SortCntW'(sent_i[c]) - SortCntW'(pop[c]);
+        end
+      end
+    end
+  end
+
+  // Head of each context
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= '0;
+      left_q <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        if (flush_i[c]) begin
+          head_valid_q[c] <= 1'b0;
+        end else begin
+          head_valid_q[c] <= cur_valid[c] && !pop[c];
+          left_q[c] <= cur_left[c] & ~sent_lines[c];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < NumCtx; c++) begin
+      if (fetch_valid_q && fetch_ctx_q == CtxIdxW'(c)) head_q[c] <= ram_rd_data;
+    end
+  end
+
+  assign held_o = held_q;
+
+  // Sorter fields not used by loads
+  logic unused_fields;
+  assign unused_fields = ^{srt_i, srt_tag.spare};
+
+endmodule
