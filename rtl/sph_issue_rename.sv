@@ -333,6 +333,11 @@ module sph_issue_rename
     uop_d.body_start = sel.body_start;
     uop_d.body_end = sel.body_end;
     uop_d.moq = sel.moq;
+    uop_d.idx_valid = sel.idx_valid;
+    uop_d.idx0 = read_vs2[sel_ctx];
+    uop_d.idx1 = read_vs1[sel_ctx];
+    uop_d.idx_first_row = sel.idx_first_row;
+    uop_d.idx_rows = sel.idx_rows;
   end
 
   // Form the ROB entry
