@@ -462,7 +462,7 @@ module sph_rs_bank
     end
 
     assign path_free[p] = path_pick_valid[p] && path_advance[p]
-        && (pick_row[p] == row_t'(RowsPerReg - 1)) && ((p == PathOp) || !(|idx_pick));
+        && (pick_row[p] == row_t'(RowsPerReg - 1)) && ((p != PathXfer) || !(|idx_pick));
     assign path_free_ctx[p] = pick_info[p].ctx;
   end
 
