@@ -602,6 +602,15 @@ package sph_tb_pkg;
       if ($isunknown(data)) sph_tb_log::fail($sformatf("APB: read of 0x%03h is unknown", addr));
     endtask
 
+    // Read a LO/HI pair, LO first because it latches HI
+    task read64(bit [11:0] lo_addr, output longint unsigned value);
+      bit [31:0] low;
+      bit [31:0] high;
+      read(lo_addr, low);
+      read(lo_addr + 12'h4, high);
+      value = {high, low};
+    endtask
+
     task check(bit [11:0] addr, bit [31:0] expected, bit [31:0] mask = 32'hFFFF_FFFF);
       bit [31:0] data;
       read(addr, data);
@@ -702,6 +711,12 @@ package sph_tb_pkg;
     // Cycle in which the response of each program index was taken
     longint unsigned resp_cycle[int];
 
+    // Cycle in which each program index was accepted
+    longint unsigned accept_cycle[int];
+
+    // When set, an unexpected illegal-instruction trap fails with this note
+    string unbuilt_note = "";
+
     function new(virtual sph_tb_if vif, int ctx, sph_ref_model model, sph_tb_test test);
       this.vif = vif;
       this.ctx = ctx;
@@ -757,6 +772,11 @@ package sph_tb_pkg;
       if (expected.size() == 0)
         fail($sformatf("response with tag %0d when none is expected", cmpl.tag));
       exp = expected.pop_front();
+
+      // Name the missing feature rather than the mismatch
+      if (unbuilt_note != "" && cmpl.trap && cmpl.cause == CauseIllegal && !exp.res.trap)
+        fail($sformatf(
+             "%s (#%0d, insn 0x%08h, traps as illegal)", unbuilt_note, exp.index, exp.req.insn));
 
       if (cmpl.tag != exp.req.tag)
         errors = {errors, $sformatf(" tag %0d expected %0d;", cmpl.tag, exp.req.tag)};
@@ -848,6 +868,7 @@ package sph_tb_pkg;
       exp = new();
       exp.index = next;
       exp.req = offer;
+      accept_cycle[next] = sph_tb_log::cycle;
       exp.res = model.execute(ctx, offer);
       exp.store_err = prog_store_err[next];
       expected.push_back(exp);
@@ -936,6 +957,7 @@ package sph_tb_pkg;
       responses = 0;
       traps = 0;
       resp_cycle.delete();
+      accept_cycle.delete();
       vif.core_vpu_issue_valid[ctx] = 0;
       vif.core_vpu_issue[ctx] = '0;
       vif.core_vpu_cmpl_ready[ctx] = 0;
