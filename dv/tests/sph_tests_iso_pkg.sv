@@ -1,13 +1,1090 @@
-// Isolation, commit and performance tests
+// Isolation, fairness and throughput tests
 
 package sph_tests_iso_pkg;
   import sph_pkg::*;
   import sph_ref_pkg::*;
   import sph_tb_pkg::*;
 
+  typedef sph_ref_progs rvv;
+
+  // Context register offsets
+  localparam bit [11:0] RegCtrl = 12'h00;
+  localparam bit [11:0] RegArb = 12'h04;
+  localparam bit [11:0] RegPreg = 12'h18;
+  localparam bit [11:0] RegRs = 12'h1C;
+  localparam bit [11:0] RegRdTrk = 12'h20;
+  localparam bit [11:0] RegWrTrk = 12'h24;
+  localparam bit [11:0] RegSdb = 12'h28;
+  localparam bit [11:0] RegElemOpsLo = 12'h30;
+  localparam bit [11:0] RegDstall = 12'h38;
+  localparam bit [11:0] RegMstall = 12'h3C;
+
+  // Kernels a saturating context can run
+  typedef enum {
+    KernelLoop,
+    KernelLoop32,
+    KernelGather
+  } kernel_e;
+
+  // Shared machinery of the isolation tests and measurements
+  class sph_test_iso_base extends sph_tb_test;
+    bit feeding[NumCtx];
+    kernel_e kernel[NumCtx];
+    int weight[NumCtx];
+    int iterations[NumCtx];
+    int ahead = 24;
+    bit missed = 0;
+    string missed_text = "";
+
+    // Buffers of each context, offsets within its window
+    localparam longint unsigned SrcOffset = 64'h0_0000;
+    localparam longint unsigned DstOffset = 64'h4_0000;
+    localparam longint unsigned IdxOffset = 64'h8_0000;
+    localparam longint unsigned TableOffset = 64'hA_0000;
+    localparam longint unsigned TableBytes = 64'h4_0000;
+    localparam int SrcBuffers = 4;
+    localparam int DstBuffers = 4;
+
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+      arith_extended_legal = 1;
+      foreach (weight[c]) begin
+        weight[c] = 1;
+        feeding[c] = 0;
+        kernel[c] = KernelLoop;
+        iterations[c] = 0;
+      end
+    endfunction
+
+    // Fixed memory latency without backpressure
+    function void fixed_memory(int latency);
+      foreach (ports[p]) begin
+        ports[p].lat_min   = latency;
+        ports[p].lat_max   = latency;
+        ports[p].ready_pct = 100;
+        ports[p].valid_pct = 100;
+      end
+    endfunction
+
+    // Weights 1:1:2:4
+    static function int ladder_weight(int ctx);
+      return ctx % 4 == 3 ? 4 : ctx % 4 == 2 ? 2 : 1;
+    endfunction
+
+    function void eager_core(int ctx);
+      cores[ctx].gap_pct = 0;
+      cores[ctx].cmpl_ready_pct = 100;
+    endfunction
+
+    function longint unsigned src_buffer(int ctx, int index, int sew);
+      return ctx_base(ctx) + SrcOffset + longint'(index % SrcBuffers) * group_bytes(8);
+    endfunction
+
+    function longint unsigned dst_buffer(int ctx, int index);
+      return ctx_base(ctx) + DstOffset + longint'(index % DstBuffers) * group_bytes(8);
+    endfunction
+
+    // Moderate FP values, so that long accumulations stay finite
+    function void preload_moderate(longint unsigned addr, int sew, longint unsigned count);
+      for (longint unsigned i = 0; i < count; i++) begin
+        longint unsigned value;
+        if (sew == 64) begin
+          value = {$urandom(), $urandom()};
+          value[62:52] = 11'(1023 - 4 + $urandom_range(4, 0));
+        end else begin
+          value = 64'($urandom());
+          value[30:23] = 8'(127 - 4 + $urandom_range(4, 0));
+        end
+        preload_elem(addr + i * (sew / 8), sew, value);
+      end
+    endfunction
+
+    // Random 8-byte aligned offsets into the context's gather table
+    function void preload_indices(int ctx, longint unsigned addr, longint unsigned count);
+      for (longint unsigned i = 0; i < count; i++)
+      preload_elem(addr + i * 8, 64, TableOffset + 8 * longint'($urandom_range(
+                   int'(TableBytes / 8) - 1, 0)));
+    endfunction
+
+    // Data and registers of a saturating context
+    function void add_prologue(int ctx);
+      longint unsigned base = ctx_base(ctx);
+      int sew = kernel[ctx] == KernelLoop32 ? 32 : 64;
+      if (!ctx_used[ctx]) use_ctx(ctx, base, base + WinSize);
+      eager_core(ctx);
+      for (int i = 0; i < SrcBuffers; i++)
+      preload_moderate(src_buffer(ctx, i, sew), sew, vlmax(sew, 8));
+      preload_moderate(dst_buffer(ctx, 0), sew, vlmax(sew, 8));
+      preload_moderate(base + IdxOffset + group_bytes(8), sew, vlmax(sew, 8));
+      add(ctx, rvv::vsetvli(5, 10, sew, 8), vlmax(sew, 8));
+      case (kernel[ctx])
+        KernelGather: begin
+          model.mem_extended_legal = 1;
+          cores[ctx].unbuilt_note  = "indexed loads are not built, the gather kernel cannot run";
+          preload_bytes(base + TableOffset, TableBytes);
+          preload_indices(ctx, base + IdxOffset, 2 * vlmax(64, 8));
+          add(ctx, rvv::vle(64, 16, 11), base + IdxOffset);
+          add(ctx, rvv::vle(64, 24, 11), base + IdxOffset + group_bytes(8));
+          add(ctx, rvv::vluxei(64, 8, 12, 16), base);
+        end
+        default: begin
+          add(ctx, rvv::vle(sew, 24, 11), base + IdxOffset + group_bytes(8));
+          add(ctx, rvv::vle(sew, 16, 11), dst_buffer(ctx, 0));
+        end
+      endcase
+    endfunction
+
+    // One iteration of the context's kernel
+    virtual function void add_iteration(int ctx);
+      int index = iterations[ctx];
+      int sew = kernel[ctx] == KernelLoop32 ? 32 : 64;
+      longint unsigned base = ctx_base(ctx);
+      case (kernel[ctx])
+        KernelGather: begin
+          add(ctx, rvv::vluxei(64, 8, 12, index % 2 ? 24 : 16), base);
+        end
+        default: begin
+          add(ctx, rvv::vle(sew, 8, 11), src_buffer(ctx, index, sew));
+          add(ctx, rvv::vfmacc_vv(16, 24, 8), 0, 0, 0, 0);
+          add(ctx, rvv::vse(sew, 16, 12), dst_buffer(ctx, index + 1));
+        end
+      endcase
+      iterations[ctx]++;
+    endfunction
+
+    // Keep every fed context's queue ahead of its issue
+    task feed();
+      forever begin
+        @(posedge vif.clk);
+        foreach (feeding[c])
+        if (feeding[c]) while (cores[c].prog.size() - cores[c].next < ahead) add_iteration(c);
+      end
+    endtask
+
+    function void start_feeding(int ctx);
+      feeding[ctx] = 1;
+      while (cores[ctx].prog.size() - cores[ctx].next < ahead) add_iteration(ctx);
+      cores[ctx].go = 1;
+    endfunction
+
+    // Weights and limits through the register interface
+    task write_weights();
+      foreach (ctx_used[c]) begin
+        if (!ctx_used[c]) continue;
+        apb.write(ctx_reg(c, RegArb), {16'h0, 8'h20, 4'h0, 4'(weight[c])});
+        apb.check(ctx_reg(c, RegArb), {16'h0, 8'h20, 4'h0, 4'(weight[c])}, 32'hFF0F);
+      end
+    endtask
+
+    task read_elem_ops(int ctx, output longint unsigned value);
+      apb.read64(ctx_reg(ctx, RegElemOpsLo), value);
+    endtask
+
+    // One line per figure, named by its target
+    function void figure(string target, string text);
+      $display("FIGURE %s: %s", target, text);
+    endfunction
+
+    function void miss(string text);
+      missed = 1;
+      if (missed_text == "") missed_text = text;
+    endfunction
+
+    static function longint unsigned percentile(longint unsigned samples[$], real fraction);
+      longint unsigned sorted[$] = samples;
+      int rank;
+      sorted.sort();
+      rank = int'($ceil(fraction * real'(sorted.size())));
+      if (rank < 1) rank = 1;
+      return sorted[rank-1];
+    endfunction
+
+    // Finish feeding and let every program drain
+    task stop_all();
+      foreach (feeding[c]) feeding[c] = 0;
+      wait_cores();
+    endtask
+
+    virtual task final_checks();
+      if (missed) sph_tb_log::fail(missed_text);
+    endtask
+  endclass
+
+  // vle64, vfmacc.vv, vse64 at LMUL 8 and VLMAX, 100 cycles of memory latency
+  class sph_test_perf_throughput extends sph_test_iso_base;
+    int warm = 16;
+    int window = 96;
+    int fma_index[$];
+
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    virtual function void build();
+      void'($value$plusargs("window=%d", window));
+      watchdog.limit = 2000000;
+      fixed_memory(100);
+      add_prologue(0);
+      for (int i = 0; i < warm + window + 8; i++) begin
+        fma_index.push_back(cores[0].prog.size() + 1);
+        add_iteration(0);
+      end
+      add_dump(0, ctx_base(0) + WinSize - dump_bytes());
+      sph_tb_log::info(
+          $sformatf(
+          "throughput loop: %0d iterations of %0d elements", warm + window + 8, vlmax(64, 8)));
+    endfunction
+
+    virtual task body();
+      longint unsigned first;
+      longint unsigned last;
+      longint unsigned ops_after;
+      real rate;
+      real target = 0.85 * real'(NumLanes);
+      start_cores();
+      wait_cores();
+
+      // Steady window between two FMA responses
+      first = cores[0].resp_cycle[fma_index[warm]];
+      last  = cores[0].resp_cycle[fma_index[warm+window]];
+      rate  = real'(window) * real'(vlmax(64, 8)) / real'(last - first);
+      read_elem_ops(0, ops_after);
+      sph_tb_log::info($sformatf(
+                       "%0d FMA instructions committed in cycles %0d to %0d, ELEMOPS %0d",
+                       window,
+                       first,
+                       last,
+                       ops_after
+                       ));
+      figure("throughput", $sformatf(
+             "%0.2f FP64 FMAs per cycle over %0d iterations (%0.1f%% of %0d), target %0.2f: %s",
+             rate,
+             window,
+             100.0 * rate / real'(NumLanes),
+             NumLanes,
+             target,
+             rate >= target ? "met" : "missed"
+             ));
+      if (rate < target)
+        miss($sformatf("throughput %0.2f FMAs per cycle is below %0.2f", rate, target));
+    endtask
+  endclass
+
+  // Four saturating contexts at weights 1:1:2:4, then the heaviest one idle
+  class sph_test_perf_fairness extends sph_test_iso_base;
+    int warm_cycles = 10000;
+    int window_cycles = 50000;
+    int windows = 2;
+    int settle_cycles = 4000;
+    bit mixed = 0;
+    bit check = 1;
+    real worst = 0.0;
+    string label = "fairness";
+
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+      foreach (weight[c]) weight[c] = ladder_weight(c);
+    endfunction
+
+    virtual function void build();
+      void'($value$plusargs("window_cycles=%d", window_cycles));
+      void'($value$plusargs("windows=%d", windows));
+      watchdog.limit = 2000000;
+      fixed_memory(100);
+      foreach (cores[c]) add_prologue(c);
+    endfunction
+
+    // Shares of committed element-operations over one window
+    task measure(string phase, bit active[NumCtx], output longint unsigned total);
+      longint unsigned start_ops[NumCtx];
+      longint unsigned end_ops[NumCtx];
+      int weight_sum = 0;
+      total = 0;
+      foreach (start_ops[c]) read_elem_ops(c, start_ops[c]);
+      wait_cycles(window_cycles);
+      foreach (end_ops[c]) read_elem_ops(c, end_ops[c]);
+      foreach (end_ops[c]) begin
+        total += end_ops[c] - start_ops[c];
+        if (active[c]) weight_sum += weight[c];
+      end
+      foreach (end_ops[c]) begin
+        real share = real'(end_ops[c] - start_ops[c]) / real'(total);
+        real expected = active[c] ? real'(weight[c]) / real'(weight_sum) : 0.0;
+        real deviation = expected > 0.0 ? (share - expected) / expected : share;
+        if (deviation < 0.0) deviation = -deviation;
+        if (active[c] && deviation > worst) worst = deviation;
+        sph_tb_log::info($sformatf(
+                         "%s: context %0d weight %0d kernel %s: %0d element-operations, share %0.3f, expected %0.3f, off by %0.1f%%",
+                         phase,
+                         c,
+                         weight[c],
+                         kernel[c].name(),
+                         end_ops[c] - start_ops[c],
+                         share,
+                         expected,
+                         100.0 * deviation
+                         ));
+        if (check && active[c] && deviation > 0.10)
+          miss($sformatf(
+               "%s: context %0d share %0.3f is more than 10%% off %0.3f", phase, c, share, expected
+               ));
+      end
+      sph_tb_log::info($sformatf(
+                       "%s: %0.2f element-operations per cycle in all",
+                       phase,
+                       real'(total) / real'(window_cycles)
+                       ));
+    endtask
+
+    virtual task body();
+      bit active[NumCtx];
+      longint unsigned full_total = 0;
+      longint unsigned idle_total;
+      longint unsigned total;
+      int idle_ctx = NumCtx - 1;
+      real kept;
+      fork
+        feed();
+      join_none
+      write_weights();
+      foreach (cores[c]) begin
+        active[c] = 1;
+        start_feeding(c);
+      end
+      sph_tb_log::info($sformatf("warming up for %0d cycles", warm_cycles));
+      wait_cycles(warm_cycles);
+
+      // Every context saturating
+      for (int w = 0; w < windows; w++) begin
+        measure($sformatf("window %0d, all contexts", w), active, total);
+        full_total += total;
+      end
+      full_total /= longint'(windows);
+
+      // The heaviest context goes idle and its share moves to the others
+      if (!mixed) begin
+        feeding[idle_ctx] = 0;
+        active[idle_ctx]  = 0;
+        while (!cores[idle_ctx].done()) @(posedge vif.clk);
+        sph_tb_log::info($sformatf("context %0d idle", idle_ctx));
+        wait_cycles(settle_cycles);
+        measure($sformatf("context %0d idle", idle_ctx), active, idle_total);
+        kept = real'(idle_total) / real'(full_total);
+        sph_tb_log::info(
+            $sformatf(
+            "with context %0d idle the others commit %0.1f%% of the total", idle_ctx, 100.0 * kept
+            ));
+        if (kept < 0.90)
+          miss($sformatf(
+               "the idle context's share was not taken up (%0.1f%% of the total)", 100.0 * kept));
+        figure(label, $sformatf(
+               "worst share %0.1f%% off its weight over %0d windows of %0d cycles, target 10%%, idle share taken up to %0.1f%%: %s",
+               100.0 * worst,
+               windows + 1,
+               window_cycles,
+               100.0 * kept,
+               missed ? "missed" : "met"
+               ));
+      end else begin
+        figure(label, $sformatf(
+               "worst share %0.1f%% off its weight over %0d windows of %0d cycles, no target",
+               100.0 * worst,
+               windows,
+               window_cycles
+               ));
+      end
+      stop_all();
+    endtask
+  endclass
+
+  // Mixed kernels, reported without a target
+  class sph_test_perf_mixed extends sph_test_perf_fairness;
+    function new(string name, virtual sph_tb_if vif, kernel_e light, kernel_e heavy);
+      super.new(name, vif);
+      mixed   = 1;
+      check   = 0;
+      windows = 1;
+      foreach (kernel[c]) kernel[c] = c % 2 ? heavy : light;
+      label = $sformatf("fairness-mixed %s against %s", light.name(), heavy.name());
+    endfunction
+  endclass
+
+  // Victim vle64 latency beside three gathering contexts
+  class sph_test_perf_isolation extends sph_test_iso_base;
+    int unloaded_samples = 40;
+    int loaded_samples = 300;
+    int warm_cycles = 3000;
+    int victim_lmul;
+    longint unsigned victim_vl;
+    longint unsigned unloaded[$];
+    longint unsigned loaded[$];
+
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+      foreach (kernel[c]) kernel[c] = KernelGather;
+    endfunction
+
+    virtual function void build();
+      longint unsigned base = ctx_base(0);
+      void'($value$plusargs("samples=%d", loaded_samples));
+      watchdog.limit = 2000000;
+      fixed_memory(80);
+
+      // 256 elements, or VLMAX at LMUL 8 where that is less
+      victim_lmul = 8;
+      while (victim_lmul > 1 && vlmax(64, victim_lmul / 2) >= 256) victim_lmul /= 2;
+      victim_vl = vlmax(64, victim_lmul) < 256 ? vlmax(64, victim_lmul) : 256;
+      use_ctx(0, base, base + WinSize);
+      eager_core(0);
+      preload_bytes(base, 4 * group_bytes(8));
+      add(0, rvv::vsetvli(5, 10, 64, victim_lmul), victim_vl);
+
+      // Each aggressor's prologue includes one gather, so a missing feature shows at once
+      for (int c = 1; c < NumCtx; c++) add_prologue(c);
+    endfunction
+
+    // One load at a time, each after a random gap
+    task sample (int count, bit beside);
+      for (int i = 0; i < count; i++) begin
+        int index = cores[0].prog.size();
+        longint unsigned latency;
+        add(0, rvv::vle(64, 8, 11), ctx_base(0) + longint'(i % 4) * group_bytes(8));
+        while (!cores[0].resp_cycle.exists(index)) @(posedge vif.clk);
+        latency = cores[0].resp_cycle[index] - cores[0].accept_cycle[index] + 1;
+        if (beside) loaded.push_back(latency);
+        else unloaded.push_back(latency);
+        wait_cycles($urandom_range(60, 10));
+      end
+    endtask
+
+    virtual task body();
+      longint unsigned base_latency;
+      longint unsigned tail_latency;
+      real ratio;
+      fork
+        feed();
+      join_none
+      start_cores();
+      wait_cores();
+      sph_tb_log::info("every aggressor has run one gather");
+
+      // Victim alone
+      sample (unloaded_samples, 0);
+      base_latency = percentile(unloaded, 0.5);
+      sph_tb_log::info($sformatf(
+                       "unloaded: median %0d, minimum %0d, maximum %0d cycles",
+                       base_latency,
+                       percentile(
+                           unloaded, 0.0
+                       ),
+                       percentile(
+                           unloaded, 1.0
+                       )
+                       ));
+
+      // Victim beside the gathers
+      for (int c = 1; c < NumCtx; c++) start_feeding(c);
+      wait_cycles(warm_cycles);
+      sample (loaded_samples, 1);
+      tail_latency = percentile(loaded, 0.99);
+      ratio = real'(tail_latency) / real'(base_latency);
+      sph_tb_log::info($sformatf(
+                       "loaded: median %0d, 99th percentile %0d, maximum %0d cycles",
+                       percentile(
+                           loaded, 0.5
+                       ),
+                       tail_latency,
+                       percentile(
+                           loaded, 1.0
+                       )
+                       ));
+      figure("isolation", $sformatf(
+             "victim vle64 of %0d elements, 99th percentile %0d cycles beside %0d gathering contexts, unloaded %0d, ratio %0.2f, target 1.50: %s",
+             victim_vl,
+             tail_latency,
+             NumCtx - 1,
+             base_latency,
+             ratio,
+             ratio <= 1.5 ? "met" : "missed"
+             ));
+      if (ratio > 1.5) miss($sformatf("isolation ratio %0.2f is above 1.5", ratio));
+      stop_all();
+    endtask
+  endclass
+
+  // A context inside its minimums commits within a bound while the others saturate
+  class sph_test_iso_min_share extends sph_test_iso_base;
+    int unloaded_rounds = 4;
+    int loaded_rounds = 16;
+    int warm_cycles = 2000;
+    int mem_latency = 100;
+    longint unsigned unloaded[3][$];
+    longint unsigned loaded[3][$];
+
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    virtual function void build();
+      longint unsigned base = ctx_base(0);
+      watchdog.limit = 400000;
+      fixed_memory(mem_latency);
+      use_ctx(0, base, base + WinSize);
+      eager_core(0);
+      preload_fp(base, 64, 2 * vlmax(64, 1));
+      add(0, rvv::vsetvli(5, 10, 64, 1), vlmax(64, 1));
+      add(0, rvv::vle(64, 2, 11), base + group_bytes(1));
+      for (int c = 1; c < NumCtx; c++) add_prologue(c);
+    endfunction
+
+    // A load, an FP add and a store, each alone in flight
+    task round(int number, bit beside);
+      longint unsigned base = ctx_base(0);
+      for (int kind = 0; kind < 3; kind++) begin
+        int index = cores[0].prog.size();
+        longint unsigned latency;
+        case (kind)
+          0: add(0, rvv::vle(64, 1, 11), base);
+          1: add(0, rvv::vfadd_vv(3, 1, 2), 0, 0, 0, 0);
+          default: add(0, rvv::vse(64, 3, 12), base + 64'h1_0000 + number * group_bytes(1));
+        endcase
+        while (!cores[0].resp_cycle.exists(index)) @(posedge vif.clk);
+        latency = cores[0].resp_cycle[index] - cores[0].accept_cycle[index] + 1;
+        if (beside) loaded[kind].push_back(latency);
+        else unloaded[kind].push_back(latency);
+        wait_cycles($urandom_range(20, 5));
+      end
+    endtask
+
+    virtual task body();
+      string names[3] = '{"vle64", "vfadd.vv", "vse64"};
+      int weight_sum = 0;
+      fork
+        feed();
+      join_none
+      start_cores();
+      wait_cores();
+
+      for (int i = 0; i < unloaded_rounds; i++) round(i, 0);
+      for (int c = 1; c < NumCtx; c++) start_feeding(c);
+      foreach (weight[c]) weight_sum += weight[c];
+      wait_cycles(warm_cycles);
+      for (int i = 0; i < loaded_rounds; i++) round(unloaded_rounds + i, 1);
+
+      // The bound is the unloaded latency stretched by the weight ratio, plus one memory latency
+      foreach (names[k]) begin
+        longint unsigned alone = percentile(unloaded[k], 1.0);
+        longint unsigned worst = percentile(loaded[k], 1.0);
+        longint unsigned bound = alone * longint'(weight_sum / weight[0]) + longint'(mem_latency);
+        sph_tb_log::info($sformatf(
+                         "%s: alone %0d cycles, beside %0d saturating contexts worst %0d, bound %0d",
+                         names[k],
+                         alone,
+                         NumCtx - 1,
+                         worst,
+                         bound
+                         ));
+        if (worst > bound)
+          miss($sformatf(
+               "%s of a context inside its minimums took %0d cycles, bound %0d",
+               names[k],
+               worst,
+               bound
+               ));
+      end
+      stop_all();
+      add_dump(0, ctx_base(0) + WinSize - dump_bytes());
+      wait_cores();
+    endtask
+  endclass
+
+  // Register pressure on every context with the shared caps moving, checked by dumps
+  class sph_test_iso_reg_owner extends sph_test_iso_base;
+    int rounds = 12;
+
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    // Every register group of the context gets its own data
+    function void add_fill(int ctx);
+      longint unsigned base = ctx_base(ctx);
+      preload_bytes(base, 4 * group_bytes(8));
+      add(ctx, rvv::vsetvli(5, 10, 64, 8), vlmax(64, 8));
+      for (int group = 0; group < 4; group++)
+      add(ctx, rvv::vle(64, group * 8, 11), base + group * group_bytes(8));
+    endfunction
+
+    // Independent LMUL 8 work, so that many destinations are renamed at once
+    function void add_pressure(int ctx, int round);
+      longint unsigned base = ctx_base(ctx);
+      int groups[$] = '{0, 8, 16, 24};
+      groups.shuffle();
+      add(ctx, rvv::vle(64, groups[0], 11), base + longint'(round % 4) * group_bytes(8));
+      add(ctx, rvv::vadd_vv(groups[1], groups[2], groups[3]));
+      add(ctx, rvv::vxor_vx(groups[2], groups[3], 12), {$urandom(), $urandom()});
+      add(ctx, rvv::vsetvli(5, 10, 64, 1), vlmax(64, 1));
+      for (int r = 1; r < 8; r++) add(ctx, rvv::vadd_vi(groups[3] + r, groups[1] + r, r));
+      add(ctx, rvv::vsetvli(5, 10, 64, 8), vlmax(64, 8));
+      add(ctx, rvv::vse(64, groups[1], 13), base + 64'h2_0000 + longint'(round % 8) * group_bytes(8
+          ));
+    endfunction
+
+    virtual function void build();
+      for (int c = 0; c < NumCtx; c++) begin
+        use_ctx(c, ctx_base(c), ctx_base(c) + WinSize);
+        add_fill(c);
+
+        // Context 0 keeps running after the others go idle holding what they renamed
+        for (int r = 0; r < (c == 0 ? 2 * rounds : rounds); r++) add_pressure(c, r);
+        add_dump(c, ctx_base(c) + WinSize - dump_bytes());
+      end
+    endfunction
+
+    // Move the shared-register caps while the contexts run
+    task move_caps();
+      int caps[4] = '{0, 8, 32, 16};
+      for (int step = 0; step < 6 && !cores_done(); step++) begin
+        wait_cycles($urandom_range(1500, 500));
+        foreach (ctx_used[c]) begin
+          int cap = caps[(c+step)%4];
+          apb.write(ctx_reg(c, RegPreg), 32'(cap));
+          apb.check(ctx_reg(c, RegPreg), 32'(cap), 32'h3F);
+        end
+        sph_tb_log::info($sformatf("shared register caps moved, step %0d", step));
+      end
+    endtask
+
+    virtual task body();
+      bit [31:0] stall;
+      start_cores();
+      fork
+        move_caps();
+      join_none
+      wait_cores();
+      foreach (ctx_used[c]) begin
+        apb.read(ctx_reg(c, RegDstall), stall);
+        sph_tb_log::info($sformatf("context %0d: %0d dispatch stall cycles", c, stall));
+      end
+    endtask
+  endclass
+
+  // One context flushed while the others run chained FMAs on the same lane groups
+  class sph_test_iso_flush_chain extends sph_test_iso_base;
+    int rounds = 8;
+    int trap_indices[$];
+    int fma_indices[NumCtx][$];
+
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    // Load, then an FMA that chains on the load rows, then a store
+    function void add_chain(int ctx, int round);
+      longint unsigned base = ctx_base(ctx);
+      add(ctx, rvv::vle(64, 8, 11), src_buffer(ctx, round, 64));
+      fma_indices[ctx].push_back(cores[ctx].prog.size());
+      add(ctx, rvv::vfmacc_vv(16, 24, 8), 0, 0, 0, round % 5);
+      add(ctx, rvv::vse(64, 16, 12), dst_buffer(ctx, round));
+    endfunction
+
+    virtual function void build();
+      longint unsigned base0 = ctx_base(0);
+      watchdog.limit = 600000;
+      for (int c = 0; c < NumCtx; c++) add_prologue(c);
+
+      // Context 0 shrinks its window, so every load at its end faults partway
+      set_fault_window();
+      cores[0].min_shadow = 2;
+      cores[0].max_shadow = 5;
+      for (int r = 0; r < rounds; r++) begin
+        add_chain(0, r);
+        add(0, rvv::vfmul_vv(0, 8, 24), 0, 0, 0, 1);
+        if (r % 2 == 0) begin
+          add(0, rvv::vwaddu_vv(4, 8, 16));
+        end else begin
+          add(0, rvv::vle(64, 8, 11), win_bound[0] - 8 * longint'($urandom_range(400, 20)));
+        end
+        add(0, rvv::vfmacc_vv(16, 0, 8), 0, 0, 0, 2);
+        add(0, rvv::vse(64, 16, 12), dst_buffer(0, r + 2));
+      end
+      add_dump(0, base0 + 64'h8_0000);
+      for (int c = 1; c < NumCtx; c++) begin
+        for (int r = 0; r < 3 * rounds; r++) add_chain(c, r);
+        add_dump(c, ctx_base(c) + WinSize - dump_bytes());
+      end
+    endfunction
+
+    function void set_fault_window();
+      win_bound[0] = ctx_base(0) + 64'h9_0000;
+      model.set_window(0, win_base[0], win_bound[0]);
+      preload_fp(win_bound[0] - 64'h1000, 64, 64'h1000 / 8);
+    endfunction
+
+    virtual task on_trap(int ctx, int index, sph_ref_result_t res, inout int resume);
+      if (ctx != 0 || !(res.cause inside {CauseIllegal, CauseLoadAccess}))
+        sph_tb_log::fail(
+            $sformatf("context %0d: unexpected trap of #%0d with cause %0d", ctx, index, res.cause
+            ));
+      trap_indices.push_back(index);
+      resume = index + 1;
+    endtask
+
+    // Count flushes with another context's FMA accepted and not yet committed
+    virtual task final_checks();
+      int beside = 0;
+      foreach (trap_indices[t]) begin
+        longint unsigned at = cores[0].resp_cycle[trap_indices[t]];
+        bit found = 0;
+        for (int c = 1; c < NumCtx; c++) begin
+          foreach (fma_indices[c][i]) begin
+            int index = fma_indices[c][i];
+            if (cores[c].accept_cycle.exists(
+                    index
+                ) && cores[c].accept_cycle[index] <= at && cores[c].resp_cycle[index] > at)
+              found = 1;
+          end
+        end
+        if (found) beside++;
+      end
+      sph_tb_log::info(
+          $sformatf(
+          "%0d flushes of context 0, %0d beside another context's FMA", trap_indices.size(), beside
+          ));
+      if (trap_indices.size() != rounds)
+        sph_tb_log::fail($sformatf("%0d flushes, expected %0d", trap_indices.size(), rounds));
+      if (NumCtx > 1 && beside == 0)
+        sph_tb_log::fail("no flush happened while another context had an FMA in flight");
+      super.final_checks();
+    endtask
+  endclass
+
+  // A flush with early reads on AXI and committed stores still draining
+  class sph_test_iso_flush_drain extends sph_test_iso_base;
+    longint unsigned area_a;
+    longint unsigned area_s;
+    longint unsigned area_c;
+    longint unsigned area_d;
+    longint unsigned held_lines_d[$];
+    longint unsigned held_lines_s[$];
+    int trap_index;
+    int reads_at_flush = 0;
+    int writes_at_flush = 0;
+
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    static function int port_of(longint unsigned addr);
+      return int'((addr / InterleaveBytes) % NumPorts);
+    endfunction
+
+    function int held(longint unsigned line, bit write);
+      return ports[port_of(line)].held_count(line, write);
+    endfunction
+
+    virtual function void build();
+      longint unsigned base = ctx_base(0);
+      longint unsigned bytes = group_bytes(8);
+      area_a = base + 64'h1_0000;
+      area_s = base + 64'h2_0000;
+      area_c = base + 64'h3_0000;
+      area_d = base + 64'h4_0000;
+      watchdog.limit = 400000;
+      use_ctx(0, base, base + WinSize);
+      cores[0].min_shadow = 2;
+      cores[0].max_shadow = 2;
+      preload_fp(area_a, 64, vlmax(64, 8));
+      preload_fp(area_s, 64, vlmax(64, 8));
+      preload_fp(area_c, 64, vlmax(64, 8));
+      preload_fp(area_d, 64, vlmax(64, 8));
+
+      // The held read of C keeps the illegal instruction from committing
+      add(0, rvv::vsetvli(5, 10, 64, 8), vlmax(64, 8));
+      add(0, rvv::vle(64, 8, 11), area_a);
+      add(0, rvv::vse(64, 8, 12), area_s);
+      add(0, rvv::vle(64, 16, 11), area_c);
+      trap_index = cores[0].prog.size();
+      add(0, rvv::vwaddu_vv(4, 8, 16));
+      add(0, rvv::vle(64, 24, 11), area_d);
+      add(0, rvv::vle(64, 0, 11), area_s);
+      add(0, rvv::vfadd_vv(16, 0, 24), 0, 0, 0, 0);
+      add(0, rvv::vse(64, 16, 12), area_a + bytes);
+      add(0, rvv::fence());
+      add_dump(0, base + WinSize - dump_bytes());
+
+      // Other contexts keep their own traffic going
+      for (int c = 1; c < NumCtx; c++) begin
+        add_prologue(c);
+        for (int i = 0; i < 12; i++) add_iteration(c);
+        add_dump(c, ctx_base(c) + WinSize - dump_bytes());
+      end
+    endfunction
+
+    virtual task body();
+      // Hold one line of C, two of D and two of S
+      ports[port_of(area_c)].hold_line(area_c + 64'h100, 0);
+      held_lines_d = '{area_d, area_d + 64'h340};
+      held_lines_s = '{area_s + 64'h40, area_s + 64'h600};
+      foreach (held_lines_d[i]) ports[port_of(held_lines_d[i])].hold_line(held_lines_d[i], 0);
+      foreach (held_lines_s[i]) ports[port_of(held_lines_s[i])].hold_line(held_lines_s[i], 1);
+      start_cores();
+
+      // Let C answer once the early reads of D and the store to S are held
+      fork
+        begin
+          int waited = 0;
+          while (waited < 20000 && !(held(
+              held_lines_d[0], 0
+          ) > 0 && held(
+              held_lines_s[0], 1
+          ) > 0)) begin
+            @(posedge vif.clk);
+            waited++;
+          end
+          sph_tb_log::info($sformatf(
+                           "after %0d cycles: %0d read of D held, %0d write of S held",
+                           waited,
+                           held(
+                               held_lines_d[0], 0
+                           ),
+                           held(
+                               held_lines_s[0], 1
+                           )
+                           ));
+          ports[port_of(area_c)].release_line(area_c + 64'h100, 0);
+        end
+      join_none
+      wait_cores();
+    endtask
+
+    virtual task on_trap(int ctx, int index, sph_ref_result_t res, inout int resume);
+      if (ctx != 0 || res.cause != CauseIllegal || index != trap_index)
+        sph_tb_log::fail(
+            $sformatf("context %0d: unexpected trap of #%0d with cause %0d", ctx, index, res.cause
+            ));
+      foreach (held_lines_d[i]) reads_at_flush += held(held_lines_d[i], 0);
+      foreach (held_lines_s[i]) writes_at_flush += held(held_lines_s[i], 1);
+      sph_tb_log::info($sformatf(
+                       "flush at #%0d with %0d reads of D and %0d writes of S held",
+                       index,
+                       reads_at_flush,
+                       writes_at_flush
+                       ));
+
+      // Release the dropped reads first, then the stores
+      fork
+        begin
+          wait_cycles(400);
+          foreach (held_lines_d[i])
+          ports[port_of(held_lines_d[i])].release_line(held_lines_d[i], 0);
+          sph_tb_log::info("held reads of D released");
+          wait_cycles(1200);
+          foreach (held_lines_s[i])
+          ports[port_of(held_lines_s[i])].release_line(held_lines_s[i], 1);
+          sph_tb_log::info("held writes of S released");
+        end
+      join_none
+      resume = index + 1;
+    endtask
+
+    virtual task final_checks();
+      if (cores[0].traps != 1)
+        sph_tb_log::fail($sformatf("%0d traps seen, expected 1", cores[0].traps));
+      if (reads_at_flush == 0) sph_tb_log::fail("no early read was held at the flush");
+      if (writes_at_flush == 0) sph_tb_log::fail("no committed store was draining at the flush");
+      super.final_checks();
+    endtask
+  endclass
+
+  // Reset in the middle of saturating traffic with every limit moved from its reset value
+  class sph_test_iso_reset_load extends sph_test_iso_base;
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+      foreach (weight[c]) weight[c] = ladder_weight(c);
+    endfunction
+
+    virtual function void build();
+      watchdog.limit = 400000;
+      foreach (cores[c]) add_prologue(c);
+    endfunction
+
+    // Reset values of the arbitration and limit registers
+    static function bit [31:0] reset_value(bit [11:0] offset);
+      case (offset)
+        RegArb: return 32'h0000_2001;
+        RegPreg: return Small ? 32'd32 : 32'd16;
+        RegRs: return Small ? 32'h0C02 : 32'h0802;
+        RegRdTrk: return Small ? 32'h3008 : 32'h6008;
+        RegWrTrk: return Small ? 32'h1804 : 32'h3004;
+        RegSdb: return Small ? 32'h0503 : 32'h1D03;
+        default: return 32'h0;
+      endcase
+    endfunction
+
+    task write_limits();
+      foreach (ctx_used[c]) begin
+        apb.write(ctx_reg(c, RegPreg), 32'd8);
+        apb.write(ctx_reg(c, RegRs), 32'h0603);
+        apb.write(ctx_reg(c, RegRdTrk), 32'h2010);
+        apb.write(ctx_reg(c, RegWrTrk), 32'h1008);
+        apb.write(ctx_reg(c, RegSdb), 32'h0504);
+      end
+    endtask
+
+    function bit reads_open();
+      foreach (ports[p]) if (ports[p].rd_wait.size() > 0 || ports[p].rd_cur != null) return 1;
+      return 0;
+    endfunction
+
+    function bit writes_open();
+      foreach (ports[p]) if (ports[p].aw_q.size() > 0 || ports[p].b_wait.size() > 0) return 1;
+      return 0;
+    endfunction
+
+    // Post-reset programs against a fresh reference
+    function void build_after_reset();
+      fresh_model();
+      foreach (feeding[c]) feeding[c] = 0;
+      foreach (cores[c]) cores[c].cmpl_ready_pct = 70;
+      for (int c = 0; c < NumCtx; c++) begin
+        longint unsigned base = ctx_base(c);
+        add(c, rvv::csrr(6, CsrVl));
+        add_main_path(c, 64, 8, vlmax(64, 8), base + 64'h8_0000);
+        add_dump(c, base + WinSize - dump_bytes());
+      end
+    endfunction
+
+    virtual task body();
+      apb_req_t req;
+      bit [31:0] data;
+      int waited = 0;
+      fork
+        feed();
+      join_none
+      write_weights();
+      write_limits();
+      foreach (cores[c]) start_feeding(c);
+      wait_cycles($urandom_range(6000, 3000));
+
+      // Hold completions of context 0 so one is offered at the reset
+      cores[0].cmpl_ready_pct = 0;
+      while (!(reads_open() && writes_open() && vif.core_vpu_issue_valid != '0 &&
+               vif.vpu_core_cmpl_valid[0] === 1'b1)) begin
+        @(posedge vif.clk);
+        waited++;
+        if (waited > 20000)
+          sph_tb_log::fail($sformatf("traffic never open on every interface: %s", outstanding()));
+      end
+      sph_tb_log::info($sformatf("every interface busy: %s", outstanding()));
+      foreach (feeding[c]) feeding[c] = 0;
+
+      // Reset in the access phase of a weight write
+      @(posedge vif.clk);
+      #1;
+      req = '0;
+      req.psel = 1;
+      req.pwrite = 1;
+      req.paddr = ctx_reg(0, RegArb);
+      req.pwdata = 32'h0000_2007;
+      req.pstrb = 4'hF;
+      vif.apb_vpu_req = req;
+      @(posedge vif.clk);
+      #1;
+      req.penable = 1;
+      vif.apb_vpu_req = req;
+      #1;
+      reset_block($urandom_range(10, 2));
+
+      // First cycle after reset: offers, AXI ready and an APB read
+      build_after_reset();
+      foreach (cores[c]) begin
+        cores[c].expect_disabled = 1;
+        cores[c].offer_now();
+      end
+      foreach (ports[p]) ports[p].ready_all();
+      apb.read(ctx_reg(0, RegArb), data, 0, 1);
+      if (data !== reset_value(RegArb))
+        sph_tb_log::fail($sformatf("ARB of context 0 reads 0x%08h after reset", data));
+
+      // Limits and counters are back at their reset values
+      foreach (ctx_used[c]) begin
+        bit [11:0] offsets[8] = '{
+            RegCtrl,
+            RegArb,
+            RegPreg,
+            RegRs,
+            RegRdTrk,
+            RegWrTrk,
+            RegSdb,
+            RegElemOpsLo
+        };
+        foreach (offsets[i]) apb.check(ctx_reg(c, offsets[i]), reset_value(offsets[i]));
+        apb.check(ctx_reg(c, RegDstall), 32'h0);
+        apb.check(ctx_reg(c, RegMstall), 32'h0);
+      end
+      foreach (cores[c])
+        if (cores[c].accepted != 0) sph_tb_log::fail("an offer was accepted on a disabled context");
+
+      // Configure again and run to completion
+      configure_contexts();
+      write_weights();
+      wait_cores();
+    endtask
+  endclass
+
   // Test names
   function automatic sph_tb_test sph_tests_create(string name, virtual sph_tb_if vif);
+    sph_test_perf_throughput throughput;
+    sph_test_perf_fairness fairness;
+    sph_test_perf_mixed mixed;
+    sph_test_perf_isolation isolation;
+    sph_test_iso_min_share min_share;
+    sph_test_iso_reg_owner reg_owner;
+    sph_test_iso_flush_chain flush_chain;
+    sph_test_iso_flush_drain flush_drain;
+    sph_test_iso_reset_load reset_load;
     case (name)
+      "perf_throughput": begin
+        throughput = new(name, vif);
+        return throughput;
+      end
+      "perf_fairness": begin
+        fairness = new(name, vif);
+        return fairness;
+      end
+      "perf_mixed_sew": begin
+        mixed = new(name, vif, KernelLoop32, KernelLoop);
+        return mixed;
+      end
+      "perf_mixed_gather": begin
+        mixed = new(name, vif, KernelGather, KernelLoop);
+        return mixed;
+      end
+      "perf_isolation": begin
+        isolation = new(name, vif);
+        return isolation;
+      end
+      "iso_min_share_commit": begin
+        min_share = new(name, vif);
+        return min_share;
+      end
+      "iso_reg_owner": begin
+        reg_owner = new(name, vif);
+        return reg_owner;
+      end
+      "iso_flush_beside_chain": begin
+        flush_chain = new(name, vif);
+        return flush_chain;
+      end
+      "iso_flush_early_reads": begin
+        flush_drain = new(name, vif);
+        return flush_drain;
+      end
+      "iso_reset_under_load": begin
+        reset_load = new(name, vif);
+        return reset_load;
+      end
       default: return null;
     endcase
   endfunction
