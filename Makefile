@@ -161,3 +161,29 @@ formal:
 # Model-check the memory ordering rules, outside CI
 model:
 	dv/murphi/run.sh
+
+# Target measurements on the large build in Verilator, outside CI
+PERF_DIR := $(BUILD)/perf
+PERF_SIM := $(PERF_DIR)/obj/sim
+PERF_SEED ?= 1
+PERF_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f dv/*.f dv/tb/*.sv dv/tests/*.sv dv/model/*)
+MEASURE = $(PYTHON) dv/perf/measure.py --sim $(PERF_SIM) --seed $(PERF_SEED) --log-dir $(PERF_DIR)
+
+.PHONY: throughput fairness isolation
+
+$(PERF_SIM): $(PERF_SOURCES)
+	@echo "perf: building the large testbench"
+	@mkdir -p $(PERF_DIR)
+	$(VERILATOR_TB) -Mdir $(PERF_DIR)/obj -o sim -f $(RTL_large) -f $(CHECK_F) -f $(MODELS_F) \
+	  -f $(TB_F) $(TB_C) > $(PERF_DIR)/build.log 2>&1 || { tail -40 $(PERF_DIR)/build.log; exit 1; }
+
+throughput: $(PERF_SIM)
+	$(MEASURE) --test perf_throughput
+
+fairness: $(PERF_SIM)
+	$(MEASURE) --test perf_fairness
+	$(MEASURE) --report-only --test perf_mixed_sew
+	$(MEASURE) --report-only --test perf_mixed_gather
+
+isolation: $(PERF_SIM)
+	$(MEASURE) --test perf_isolation

@@ -1,0 +1,64 @@
+#!/usr/bin/env python3
+"""Run one target measurement and print its figure."""
+
+import argparse
+import pathlib
+import re
+import subprocess
+import sys
+
+PROGRESS = re.compile(r"phase:|window|idle|warming|unloaded|loaded:|alone|beside|FIGURE|TEST ")
+
+
+def run(command, log_path, label):
+    figures = []
+    failure = ""
+    with open(log_path, "w") as log:
+        proc = subprocess.Popen(command, shell=True, stdout=subprocess.PIPE,
+                                stderr=subprocess.STDOUT, text=True, errors="replace")
+        for line in proc.stdout:
+            log.write(line)
+            if line.startswith("FIGURE "):
+                figures.append(line[len("FIGURE "):].strip())
+            elif "TEST FAILED" in line and not failure:
+                failure = line.split(": ", 2)[-1].strip()
+            if PROGRESS.search(line):
+                print(f"[{label}] {line.rstrip()}", flush=True)
+        proc.wait()
+    passed = proc.returncode == 0 and not failure
+    return passed, figures, failure
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--sim", required=True, help="simulation binary")
+    parser.add_argument("--test", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--log-dir", required=True)
+    parser.add_argument("--report-only", action="store_true",
+                        help="print the figure but never fail")
+    parser.add_argument("plusargs", nargs="*")
+    args = parser.parse_args()
+
+    log_dir = pathlib.Path(args.log_dir)
+    log_dir.mkdir(parents=True, exist_ok=True)
+    log_path = log_dir / f"{args.test}.seed{args.seed}.log"
+    extra = " ".join(f"+{p}" for p in args.plusargs)
+    command = (f"{args.sim} +test={args.test} +seed={args.seed} {extra} "
+               f"+verilator+rand+reset+2 +verilator+seed+{args.seed}")
+    print(f"[{args.test}] running, log in {log_path}", flush=True)
+    passed, figures, failure = run(command, log_path, args.test)
+
+    for figure in figures:
+        print(figure)
+    if not figures:
+        print(f"{args.test}: not measured: {failure or 'no figure reported'}")
+    elif not passed:
+        print(f"{args.test}: {failure or 'the run did not pass'}")
+    if args.report_only:
+        return 0
+    return 0 if passed and figures else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
