@@ -180,10 +180,14 @@ $(PERF_SIM): $(PERF_SOURCES)
 throughput: $(PERF_SIM)
 	$(MEASURE) --test perf_throughput
 
+# Report the mixed kernels also when the target is missed
 fairness: $(PERF_SIM)
-	$(MEASURE) --test perf_fairness
-	$(MEASURE) --report-only --test perf_mixed_sew
-	$(MEASURE) --report-only --test perf_mixed_gather
+	@status=0; $(MEASURE) --test perf_fairness || status=1; \
+	  $(MEASURE) --report-only --test perf_mixed_sew; \
+	  $(MEASURE) --report-only --test perf_mixed_gather; \
+	  exit $$status
 
 isolation: $(PERF_SIM)
-	$(MEASURE) --test perf_isolation
+	@status=0; $(MEASURE) --test perf_isolation || status=1; \
+	  $(MEASURE) --report-only --test perf_isolation aggressor=strided; \
+	  exit $$status

@@ -42,7 +42,8 @@ def main():
 
     log_dir = pathlib.Path(args.log_dir)
     log_dir.mkdir(parents=True, exist_ok=True)
-    log_path = log_dir / f"{args.test}.seed{args.seed}.log"
+    suffix = "".join("." + p.replace("=", "-") for p in args.plusargs)
+    log_path = log_dir / f"{args.test}{suffix}.seed{args.seed}.log"
     extra = " ".join(f"+{p}" for p in args.plusargs)
     command = (f"{args.sim} +test={args.test} +seed={args.seed} {extra} "
                f"+verilator+rand+reset+2 +verilator+seed+{args.seed}")

@@ -23,7 +23,8 @@ package sph_tests_iso_pkg;
   typedef enum {
     KernelLoop,
     KernelLoop32,
-    KernelGather
+    KernelGather,
+    KernelStrided
   } kernel_e;
 
   // Shared machinery of the isolation tests and measurements
@@ -44,6 +45,7 @@ package sph_tests_iso_pkg;
     localparam longint unsigned TableBytes = 64'h4_0000;
     localparam int SrcBuffers = 4;
     localparam int DstBuffers = 4;
+    localparam longint unsigned TableStride = 64'd448;
 
     function new(string name, virtual sph_tb_if vif);
       super.new(name, vif);
@@ -127,6 +129,10 @@ package sph_tests_iso_pkg;
           add(ctx, rvv::vle(64, 24, 11), base + IdxOffset + group_bytes(8));
           add(ctx, rvv::vluxei(64, 8, 12, 16), base);
         end
+        KernelStrided: begin
+          preload_bytes(base + TableOffset, TableBytes);
+          add_iteration(ctx);
+        end
         default: begin
           add(ctx, rvv::vle(sew, 24, 11), base + IdxOffset + group_bytes(8));
           add(ctx, rvv::vle(sew, 16, 11), dst_buffer(ctx, 0));
@@ -142,6 +148,10 @@ package sph_tests_iso_pkg;
       case (kernel[ctx])
         KernelGather: begin
           add(ctx, rvv::vluxei(64, 8, 12, index % 2 ? 24 : 16), base);
+        end
+        KernelStrided: begin
+          add(ctx, rvv::vlse(64, 8, 11, 12), base + TableOffset + 8 * longint'($urandom_range(
+              4000, 0)), TableStride);
         end
         default: begin
           add(ctx, rvv::vle(sew, 8, 11), src_buffer(ctx, index, sew));
@@ -239,6 +249,8 @@ package sph_tests_iso_pkg;
       longint unsigned first;
       longint unsigned last;
       longint unsigned ops_after;
+      bit [31:0] dispatch_stalls;
+      bit [31:0] memory_stalls;
       real rate;
       real target = 0.85 * real'(NumLanes);
       start_cores();
@@ -249,6 +261,13 @@ package sph_tests_iso_pkg;
       last  = cores[0].resp_cycle[fma_index[warm+window]];
       rate  = real'(window) * real'(vlmax(64, 8)) / real'(last - first);
       read_elem_ops(0, ops_after);
+      apb.read(ctx_reg(0, RegDstall), dispatch_stalls);
+      apb.read(ctx_reg(0, RegMstall), memory_stalls);
+      sph_tb_log::info($sformatf(
+                       "context 0: %0d dispatch stall cycles, %0d memory stall cycles",
+                       dispatch_stalls,
+                       memory_stalls
+                       ));
       sph_tb_log::info($sformatf(
                        "%0d FMA instructions committed in cycles %0d to %0d, ELEMOPS %0d",
                        window,
@@ -418,6 +437,8 @@ package sph_tests_iso_pkg;
     longint unsigned victim_vl;
     longint unsigned unloaded[$];
     longint unsigned loaded[$];
+    string label = "isolation";
+    bit check = 1;
 
     function new(string name, virtual sph_tb_if vif);
       super.new(name, vif);
@@ -426,7 +447,15 @@ package sph_tests_iso_pkg;
 
     virtual function void build();
       longint unsigned base = ctx_base(0);
+      string aggressor;
       void'($value$plusargs("samples=%d", loaded_samples));
+
+      // Strided loads of one line per element stand in for gathers, reported without a target
+      if ($value$plusargs("aggressor=%s", aggressor) && aggressor == "strided") begin
+        foreach (kernel[c]) kernel[c] = KernelStrided;
+        label = "isolation-strided";
+        check = 0;
+      end
       watchdog.limit = 2000000;
       fixed_memory(80);
 
@@ -498,16 +527,17 @@ package sph_tests_iso_pkg;
                            loaded, 1.0
                        )
                        ));
-      figure("isolation", $sformatf(
-             "victim vle64 of %0d elements, 99th percentile %0d cycles beside %0d gathering contexts, unloaded %0d, ratio %0.2f, target 1.50: %s",
+      figure(label, $sformatf(
+             "victim vle64 of %0d elements, 99th percentile %0d cycles beside %0d contexts of %s, unloaded %0d, ratio %0.2f, target 1.50: %s",
              victim_vl,
              tail_latency,
              NumCtx - 1,
+             check ? "gathers" : "strided loads",
              base_latency,
              ratio,
-             ratio <= 1.5 ? "met" : "missed"
+             !check ? "no target" : ratio <= 1.5 ? "met" : "missed"
              ));
-      if (ratio > 1.5) miss($sformatf("isolation ratio %0.2f is above 1.5", ratio));
+      if (check && ratio > 1.5) miss($sformatf("isolation ratio %0.2f is above 1.5", ratio));
       stop_all();
     endtask
   endclass
@@ -703,7 +733,8 @@ package sph_tests_iso_pkg;
         if (r % 2 == 0) begin
           add(0, rvv::vwaddu_vv(4, 8, 16));
         end else begin
-          add(0, rvv::vle(64, 8, 11), win_bound[0] - 8 * longint'($urandom_range(400, 20)));
+          add(0, rvv::vle(64, 8, 11), win_bound[0] - 8 * longint'($urandom_range(
+              int'(vlmax(64, 8)) - 1, 20)));
         end
         add(0, rvv::vfmacc_vv(16, 0, 8), 0, 0, 0, 2);
         add(0, rvv::vse(64, 16, 12), dst_buffer(0, r + 2));
@@ -822,10 +853,14 @@ package sph_tests_iso_pkg;
     endfunction
 
     virtual task body();
-      // Hold one line of C, two of D and two of S
+      // Hold one line of C and two of D. Only the last register of S is held, so that the
+      // store can commit whole while its B waits.
       ports[port_of(area_c)].hold_line(area_c + 64'h100, 0);
       held_lines_d = '{area_d, area_d + 64'h340};
-      held_lines_s = '{area_s + 64'h40, area_s + 64'h600};
+      held_lines_s = '{
+          area_s + group_bytes(8) - group_bytes(1),
+          area_s + group_bytes(8) - LineBytes
+      };
       foreach (held_lines_d[i]) ports[port_of(held_lines_d[i])].hold_line(held_lines_d[i], 0);
       foreach (held_lines_s[i]) ports[port_of(held_lines_s[i])].hold_line(held_lines_s[i], 1);
       start_cores();
