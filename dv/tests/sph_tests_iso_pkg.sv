@@ -68,6 +68,15 @@ package sph_tests_iso_pkg;
       end
     endfunction
 
+    static function string kernel_text(kernel_e kind);
+      case (kind)
+        KernelLoop32: return "the SEW 32 loop";
+        KernelGather: return "gathers";
+        KernelStrided: return "strided loads";
+        default: return "the SEW 64 loop";
+      endcase
+    endfunction
+
     // Weights 1:1:2:4
     static function int ladder_weight(int ctx);
       return ctx % 4 == 3 ? 4 : ctx % 4 == 2 ? 2 : 1;
@@ -333,11 +342,13 @@ package sph_tests_iso_pkg;
         if (deviation < 0.0) deviation = -deviation;
         if (active[c] && deviation > worst) worst = deviation;
         sph_tb_log::info($sformatf(
-                         "%s: context %0d weight %0d kernel %s: %0d element-operations, share %0.3f, expected %0.3f, off by %0.1f%%",
+                         "%s: context %0d, weight %0d, %s: %0d element-operations, share %0.3f, expected %0.3f, off by %0.1f%%",
                          phase,
                          c,
                          weight[c],
-                         kernel[c].name(),
+                         kernel_text(
+                             kernel[c]
+                         ),
                          end_ops[c] - start_ops[c],
                          share,
                          expected,
@@ -424,7 +435,7 @@ package sph_tests_iso_pkg;
       check   = 0;
       windows = 1;
       foreach (kernel[c]) kernel[c] = c % 2 ? heavy : light;
-      label = $sformatf("fairness-mixed %s against %s", light.name(), heavy.name());
+      label = $sformatf("fairness-mixed, %s against %s", kernel_text(light), kernel_text(heavy));
     endfunction
   endclass
 
@@ -439,6 +450,8 @@ package sph_tests_iso_pkg;
     longint unsigned loaded[$];
     string label = "isolation";
     bit check = 1;
+    bit cut = 0;
+    longint unsigned budget_cycles = 150000;
 
     function new(string name, virtual sph_tb_if vif);
       super.new(name, vif);
@@ -474,11 +487,25 @@ package sph_tests_iso_pkg;
 
     // One load at a time, each after a random gap
     task sample (int count, bit beside);
+      longint unsigned start = sph_tb_log::cycle;
       for (int i = 0; i < count; i++) begin
         int index = cores[0].prog.size();
+        longint unsigned added = sph_tb_log::cycle;
         longint unsigned latency;
         add(0, rvv::vle(64, 8, 11), ctx_base(0) + longint'(i % 4) * group_bytes(8));
-        while (!cores[0].resp_cycle.exists(index)) @(posedge vif.clk);
+        while (!cores[0].resp_cycle.exists(
+            index
+        )) begin
+          @(posedge vif.clk);
+
+          // Keep the run short when the victim starves, counting the open load as a lower bound
+          if (sph_tb_log::cycle - start > budget_cycles) begin
+            cut = 1;
+            loaded.push_back(sph_tb_log::cycle - added);
+            sph_tb_log::info($sformatf("cycle budget spent after %0d loads", loaded.size()));
+            return;
+          end
+        end
         latency = cores[0].resp_cycle[index] - cores[0].accept_cycle[index] + 1;
         if (beside) loaded.push_back(latency);
         else unloaded.push_back(latency);
@@ -528,11 +555,15 @@ package sph_tests_iso_pkg;
                        )
                        ));
       figure(label, $sformatf(
-             "victim vle64 of %0d elements, 99th percentile %0d cycles beside %0d contexts of %s, unloaded %0d, ratio %0.2f, target 1.50: %s",
+             "victim vle64 of %0d elements, 99th percentile %s%0d cycles over %0d loads beside %0d contexts of %s, unloaded %0d, ratio %0.2f, target 1.50: %s",
              victim_vl,
+             cut ? "at least " : "",
              tail_latency,
+             loaded.size(),
              NumCtx - 1,
-             check ? "gathers" : "strided loads",
+             kernel_text(
+                 kernel[NumCtx-1]
+             ),
              base_latency,
              ratio,
              !check ? "no target" : ratio <= 1.5 ? "met" : "missed"
@@ -548,11 +579,14 @@ package sph_tests_iso_pkg;
     int loaded_rounds = 16;
     int warm_cycles = 2000;
     int mem_latency = 100;
+    string names[3] = '{"vle64", "vfadd.vv", "vse64"};
     longint unsigned unloaded[3][$];
     longint unsigned loaded[3][$];
+    longint unsigned bound[3];
 
-    function new(string name, virtual sph_tb_if vif);
+    function new(string name, virtual sph_tb_if vif, kernel_e aggressor);
       super.new(name, vif);
+      foreach (kernel[c]) kernel[c] = aggressor;
     endfunction
 
     virtual function void build();
@@ -572,13 +606,25 @@ package sph_tests_iso_pkg;
       longint unsigned base = ctx_base(0);
       for (int kind = 0; kind < 3; kind++) begin
         int index = cores[0].prog.size();
+        longint unsigned added = sph_tb_log::cycle;
         longint unsigned latency;
         case (kind)
           0: add(0, rvv::vle(64, 1, 11), base);
           1: add(0, rvv::vfadd_vv(3, 1, 2), 0, 0, 0, 0);
           default: add(0, rvv::vse(64, 3, 12), base + 64'h1_0000 + number * group_bytes(1));
         endcase
-        while (!cores[0].resp_cycle.exists(index)) @(posedge vif.clk);
+        while (!cores[0].resp_cycle.exists(
+            index
+        )) begin
+          @(posedge vif.clk);
+          if (beside && sph_tb_log::cycle - added > bound[kind])
+            sph_tb_log::fail($sformatf(
+                             "%s of a context inside its minimums still open after %0d cycles, bound %0d",
+                             names[kind],
+                             sph_tb_log::cycle - added,
+                             bound[kind]
+                             ));
+        end
         latency = cores[0].resp_cycle[index] - cores[0].accept_cycle[index] + 1;
         if (beside) loaded[kind].push_back(latency);
         else unloaded[kind].push_back(latency);
@@ -587,41 +633,39 @@ package sph_tests_iso_pkg;
     endtask
 
     virtual task body();
-      string names[3] = '{"vle64", "vfadd.vv", "vse64"};
       int weight_sum = 0;
       fork
         feed();
       join_none
       start_cores();
       wait_cores();
-
       for (int i = 0; i < unloaded_rounds; i++) round(i, 0);
-      for (int c = 1; c < NumCtx; c++) start_feeding(c);
-      foreach (weight[c]) weight_sum += weight[c];
-      wait_cycles(warm_cycles);
-      for (int i = 0; i < loaded_rounds; i++) round(unloaded_rounds + i, 1);
 
       // The bound is the unloaded latency stretched by the weight ratio, plus one memory latency
-      foreach (names[k]) begin
-        longint unsigned alone = percentile(unloaded[k], 1.0);
-        longint unsigned worst = percentile(loaded[k], 1.0);
-        longint unsigned bound = alone * longint'(weight_sum / weight[0]) + longint'(mem_latency);
+      foreach (weight[c]) weight_sum += weight[c];
+      foreach (bound[k])
+        bound[k] = percentile(unloaded[k], 1.0) * longint'(weight_sum / weight[0]) +
+            longint'(mem_latency);
+
+      for (int c = 1; c < NumCtx; c++) start_feeding(c);
+      wait_cycles(warm_cycles);
+      for (int i = 0; i < loaded_rounds; i++) round(unloaded_rounds + i, 1);
+      foreach (names[k])
         sph_tb_log::info($sformatf(
-                         "%s: alone %0d cycles, beside %0d saturating contexts worst %0d, bound %0d",
+                         "%s: alone %0d cycles, beside %0d contexts of %s worst %0d, bound %0d",
                          names[k],
-                         alone,
+                         percentile(
+                             unloaded[k], 1.0
+                         ),
                          NumCtx - 1,
-                         worst,
-                         bound
+                         kernel_text(
+                             kernel[NumCtx-1]
+                         ),
+                         percentile(
+                             loaded[k], 1.0
+                         ),
+                         bound[k]
                          ));
-        if (worst > bound)
-          miss($sformatf(
-               "%s of a context inside its minimums took %0d cycles, bound %0d",
-               names[k],
-               worst,
-               bound
-               ));
-      end
       stop_all();
       add_dump(0, ctx_base(0) + WinSize - dump_bytes());
       wait_cores();
@@ -1101,7 +1145,11 @@ package sph_tests_iso_pkg;
         return isolation;
       end
       "iso_min_share_commit": begin
-        min_share = new(name, vif);
+        min_share = new(name, vif, KernelLoop);
+        return min_share;
+      end
+      "iso_min_share_strided": begin
+        min_share = new(name, vif, KernelStrided);
         return min_share;
       end
       "iso_reg_owner": begin
