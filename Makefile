@@ -178,7 +178,9 @@ $(PERF_SIM): $(PERF_SOURCES)
 	  -f $(TB_F) $(TB_C) > $(PERF_DIR)/build.log 2>&1 || { tail -40 $(PERF_DIR)/build.log; exit 1; }
 
 throughput: $(PERF_SIM)
-	$(MEASURE) --test perf_throughput
+	@status=0; $(MEASURE) --test perf_throughput || status=1; \
+	  $(MEASURE) --report-only --test perf_throughput idle_contexts; \
+	  exit $$status
 
 # Report the mixed kernels also when the target is missed
 fairness: $(PERF_SIM)

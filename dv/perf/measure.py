@@ -7,7 +7,7 @@ import re
 import subprocess
 import sys
 
-PROGRESS = re.compile(r"phase:|window|idle|warming|unloaded|loaded:|alone|beside|FIGURE|TEST ")
+PROGRESS = re.compile(r"phase:|window|idle|warming|unloaded|loaded:|alone|beside|budget|TEST ")
 
 
 def run(command, log_path, label):

@@ -231,6 +231,8 @@ package sph_tests_iso_pkg;
 
   // vle64, vfmacc.vv, vse64 at LMUL 8 and VLMAX, 100 cycles of memory latency
   class sph_test_perf_throughput extends sph_test_iso_base;
+    string label = "throughput";
+    bit check = 1;
     int warm = 16;
     int window = 96;
     int fma_index[$];
@@ -244,6 +246,13 @@ package sph_tests_iso_pkg;
       watchdog.limit = 2000000;
       fixed_memory(100);
       add_prologue(0);
+
+      // The other contexts enabled with nothing to run, reported without a target
+      if ($test$plusargs("idle_contexts")) begin
+        for (int c = 1; c < NumCtx; c++) use_ctx(c, ctx_base(c), ctx_base(c) + WinSize);
+        label = $sformatf("throughput, %0d idle contexts enabled", NumCtx - 1);
+        check = 0;
+      end
       for (int i = 0; i < warm + window + 8; i++) begin
         fma_index.push_back(cores[0].prog.size() + 1);
         add_iteration(0);
@@ -284,16 +293,16 @@ package sph_tests_iso_pkg;
                        last,
                        ops_after
                        ));
-      figure("throughput", $sformatf(
+      figure(label, $sformatf(
              "%0.2f FP64 FMAs per cycle over %0d iterations (%0.1f%% of %0d), target %0.2f: %s",
              rate,
              window,
              100.0 * rate / real'(NumLanes),
              NumLanes,
              target,
-             rate >= target ? "met" : "missed"
+             !check ? "no target" : rate >= target ? "met" : "missed"
              ));
-      if (rate < target)
+      if (check && rate < target)
         miss($sformatf("throughput %0.2f FMAs per cycle is below %0.2f", rate, target));
     endtask
   endclass
@@ -408,18 +417,20 @@ package sph_tests_iso_pkg;
           miss($sformatf(
                "the idle context's share was not taken up (%0.1f%% of the total)", 100.0 * kept));
         figure(label, $sformatf(
-               "worst share %0.1f%% off its weight over %0d windows of %0d cycles, target 10%%, idle share taken up to %0.1f%%: %s",
+               "worst share %0.1f%% off its weight over %0d %s of %0d cycles, target 10%%, idle share taken up to %0.1f%%: %s",
                100.0 * worst,
                windows + 1,
+               "windows",
                window_cycles,
                100.0 * kept,
                missed ? "missed" : "met"
                ));
       end else begin
         figure(label, $sformatf(
-               "worst share %0.1f%% off its weight over %0d windows of %0d cycles, no target",
+               "worst share %0.1f%% off its weight over %0d %s of %0d cycles, no target",
                100.0 * worst,
                windows,
+               windows == 1 ? "window" : "windows",
                window_cycles
                ));
       end
