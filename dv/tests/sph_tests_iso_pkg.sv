@@ -199,6 +199,15 @@ package sph_tests_iso_pkg;
       apb.read64(ctx_reg(ctx, RegElemOpsLo), value);
     endtask
 
+    // Return the verdict as a string, because a conditional of literals pads to the longest
+    static function string verdict(bit checked, bit met);
+      string text;
+      if (!checked) text = "no target";
+      else if (met) text = "met";
+      else text = "missed";
+      return text;
+    endfunction
+
     // One line per figure, named by its target
     function void figure(string target, string text);
       $display("FIGURE %s: %s", target, text);
@@ -300,7 +309,9 @@ package sph_tests_iso_pkg;
              100.0 * rate / real'(NumLanes),
              NumLanes,
              target,
-             !check ? "no target" : rate >= target ? "met" : "missed"
+             verdict(
+                 check, rate >= target
+             )
              ));
       if (check && rate < target)
         miss($sformatf("throughput %0.2f FMAs per cycle is below %0.2f", rate, target));
@@ -423,7 +434,9 @@ package sph_tests_iso_pkg;
                "windows",
                window_cycles,
                100.0 * kept,
-               missed ? "missed" : "met"
+               verdict(
+                   1, !missed
+               )
                ));
       end else begin
         figure(label, $sformatf(
@@ -577,7 +590,9 @@ package sph_tests_iso_pkg;
              ),
              base_latency,
              ratio,
-             !check ? "no target" : ratio <= 1.5 ? "met" : "missed"
+             verdict(
+                 check, ratio <= 1.5
+             )
              ));
       if (check && ratio > 1.5) miss($sformatf("isolation ratio %0.2f is above 1.5", ratio));
       stop_all();
