@@ -71,7 +71,7 @@ First review
      - Serious, target
      - Trackers are allocated only as AR or AW issue, and deficit
        arbitration keeps a bounded burst credit for an idle context.
-     - Not covered yet (isolation measurement).
+     - ``make isolation``, which cannot run until gathers are built.
    * - 7
      - ``vle32 v4``, ``vsll.vi v4`` at e32/m4, then ``vluxei32`` at e64/m8.
        Micro-op 1 reads rows 2 and 3 of v4 but was woken by rows 0 and 1.
@@ -100,7 +100,8 @@ First review
        element costs would give gathers eight times a unit-stride victim's
        bandwidth. The target is measured on like kernels and mixed kernels
        are reported.
-     - Not covered yet (fairness measurement).
+     - ``make fairness``, mixed SEW report. The gather report waits for
+       gathers.
    * - 11
      - Contexts at weights 4 and 1 running the throughput loop split the
        shared RS entries about 67:33, because the loser of a freed entry left
@@ -109,7 +110,7 @@ First review
      - A context whose head waits only on a shared resource stays a
        requester and keeps gaining credit, and a freed shared resource goes
        to the waiting context with the most credit.
-     - Not covered yet (fairness measurement).
+     - ``make fairness``, which misses the target.
    * - 12
      - A SEW 32 gather whose elements 0 and 1 return 120 cycles apart needs
        a half-word write, and the register-file macros have no write mask.
@@ -190,7 +191,8 @@ Second review
      - Serious, target
      - The large build's store data buffer has 32 slots, so one active
        context holds at least 23 beside three minimums.
-     - Not covered yet (throughput measurement).
+     - ``make throughput``, second run with the other contexts enabled and
+       idle.
    * - 19
      - Three contexts fill the shared register pool with architectural state
        and go idle. A fourth context's LMUL 8 loop then reaches at most 76%,

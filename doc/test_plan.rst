@@ -82,6 +82,63 @@ Directed tests
 The register header is checked against the register table of the
 interface guide by ``dv/tests/check_regs_header.py``.
 
+Isolation tests
+---------------
+
+These tests run in the suite from ``dv/tests/list_iso.txt``. They check the
+isolation rules from the ports alone, with the reference model predicting
+every response, register and memory byte.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``iso_min_share_commit``
+     - Context 0 issues a vle64, a vfadd.vv and a vse64 at LMUL 1, one at a
+       time, so it stays inside every minimum. Each instruction's latency
+       from acceptance to response is measured alone and then beside the
+       other contexts running the throughput loop, with a memory latency of
+       100 cycles. The loaded worst case must not exceed the bound below.
+   * - ``iso_min_share_strided``
+     - The same, with the other contexts running strided loads that touch
+       one line per element.
+   * - ``iso_reg_owner``
+     - Every context loads its own data into all 32 registers and then keeps
+       many LMUL 8 destinations renamed at once, while the shared-register
+       caps (PREG) move between 0 and 32 under traffic. Context 0 runs on
+       after the others go idle with whatever they hold. Every register of
+       every context is stored and compared at the end, so a register read
+       by two owners shows as wrong data, and a register never returned
+       shows as a hang under the watchdog.
+   * - ``iso_flush_beside_chain``
+     - Contexts 1 to 3 run vle64 followed by a vfmacc.vv that chains on the
+       load rows, at LMUL 8. Context 0 runs the same chain with younger work
+       in flight and is flushed eight times, alternately by an illegal
+       instruction and by a window fault partway through a load. The test
+       fails unless some flush lands while another context has an FMA
+       accepted and not yet committed.
+   * - ``iso_flush_early_reads``
+     - A committed vse64 whose write bursts wait for B, early loads held on
+       AR, and an illegal instruction that then traps, so the flush meets
+       both. After the resume a load of the stored area must see the store,
+       and the other contexts' traffic must be untouched.
+   * - ``iso_reset_under_load``
+     - Reset while every interface is busy: weights and limits moved from
+       their reset values, all contexts saturating, reads and writes open on
+       AXI, an offer on the issue channel, a response held on context 0's
+       completion channel and an APB write in its access phase. In the
+       first cycle after reset every context offers, every AXI address and
+       data channel is ready, and APB reads a register. Every limit and
+       counter must read its reset value before the contexts run again.
+
+The specification states no number for the commit bound of a context inside
+its minimums. ``iso_min_share_commit`` takes the instruction's worst
+unloaded latency, multiplies it by the sum of the active weights over the
+context's own weight, and adds one memory latency. That is the latency
+the instruction would have if every arbitrated step gave it only its
+weighted share, plus one round trip queued behind the other contexts.
+
 Planned tests
 -------------
 
@@ -121,9 +178,116 @@ Planned tests
 Targets
 -------
 
-The four targets of the requirements (fairness, isolation, coalescing and
-throughput) each get a make target that reports its figure. None is built
-yet.
+The measurements run on the large build in Verilator, outside CI, because
+each takes minutes. Each prints one line that starts with the target's name
+and fails when the target is missed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Test
+     - Memory
+     - Figure
+   * - ``make throughput``
+     - ``perf_throughput``
+     - 100 cycles fixed, no backpressure
+     - FP64 FMAs committed per cycle, against 13.6 (85% of 16)
+   * - ``make fairness``
+     - ``perf_fairness``
+     - 100 cycles fixed, no backpressure
+     - Largest deviation of a context's share from its weight, against 10%
+   * - ``make isolation``
+     - ``perf_isolation``
+     - 80 cycles fixed, no backpressure
+     - 99th percentile over unloaded latency, against 1.5
+
+**Throughput.** Context 0 runs ``vsetvli`` at SEW 64, LMUL 8 and VLMAX
+(512 elements), loads a multiplier into v24 and an accumulator into v16, and
+then repeats vle64 v8, vfmacc.vv v16, v24, v8 and vse64 v16 over four source
+and four destination buffers. FMAs are counted at commit, from the
+completion responses: the window runs from the response of the 16th
+vfmacc.vv to that of the 112th, so it holds 96 x 512 FMAs, and the figure is
+that count over the window's cycles. The other contexts are disabled.
+``make throughput`` then repeats the run with them enabled and idle, where
+they keep their minimums, and reports it without a target.
+
+**Fairness.** Contexts 0 to 3 get weights 1, 1, 2 and 4 in ARB and all run
+the throughput loop on their own buffers, with enough instructions queued
+that none ever waits on its core. After 10,000 cycles the test reads every
+context's ELEMOPS through APB, as software would, at the edges of two
+windows of 50,000 cycles. A context's share is its increase over the sum of
+all increases, and it must lie within 10% of its weight over the sum of the
+weights. Context 3 then stops. After its last response and 4,000 more cycles,
+one more window checks the other three against 1:1:2, and their total must
+reach at least 90% of the four-context total, because the idle context's
+share goes to the others. ``make fairness`` then reports two mixed cases
+without a target: the SEW 32 loop on contexts 0 and 2 against the SEW 64
+loop on 1 and 3, and gathers on contexts 0 and 2 against the unit-stride loop
+on 1 and 3.
+
+**Isolation.** Context 0 is the victim. It issues a vle64 of 256 elements
+(LMUL 4) alone in flight, with a random gap of 10 to 60 cycles between
+loads, and its latency runs from acceptance on the issue channel to the
+completion response. Forty loads with the block otherwise idle give the
+unloaded latency (their median). Contexts 1 to 3 then run vluxei64 at
+LMUL 8 over random 8-byte offsets into a 256 KiB table of their own, and
+after 3,000 cycles the victim issues 300 more loads. The figure is the 99th
+percentile by nearest rank over the unloaded latency. The loaded phase
+stops after 150,000 cycles, and a load still open then counts with the
+latency it has reached, so the figure becomes a lower bound. The
+measurement needs indexed loads. Until they are built the gathering
+contexts trap on their first gather and the target reports that it was not
+measured, which counts as a miss. ``make isolation`` then runs the same
+measurement with strided loads of a 448-byte stride (one line per element)
+in place of the gathers, and reports it without a target.
+
+Results
+~~~~~~~
+
+Large build, seed 1, in Verilator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Status
+   * - Throughput
+     - 3.35 FP64 FMAs per cycle (21% of 16)
+     - Missed
+   * - Throughput, three idle contexts enabled
+     - 2.96 FP64 FMAs per cycle
+     - No target
+   * - Fairness, four contexts
+     - Shares 0.160, 0.160, 0.320 and 0.360 against 0.125, 0.125, 0.25 and
+       0.5, up to 28% off
+     - Missed
+   * - Fairness, context 3 idle
+     - Shares 0.254, 0.254 and 0.491 against 0.25, 0.25 and 0.5, 1.7% off.
+       The three commit 97% of the four-context total
+     - Met
+   * - Isolation
+     - Not measured, indexed loads trap as illegal instructions
+     - Missed
+   * - Isolation, strided stand-in
+     - Victim median 14,071 cycles and 99th percentile at least 98,768 over
+       the 5 loads that finished within the budget, against 136 unloaded
+     - No target
+   * - Mixed, SEW 32 loop on contexts 0 and 2 against SEW 64 on 1 and 3
+     - Shares 0.209, 0.104, 0.416 and 0.271
+     - No target
+   * - Mixed, gathers against unit-stride
+     - Not measured, indexed loads trap as illegal instructions
+     - No target
+
+The single-context loop commits about a fifth of the FMAs the lanes can do.
+With four contexts, the weight-4 context gets about 36% where 50% is its
+share, while the other three keep their weights in proportion, and the
+split comes within 2% once it goes idle. Beside strided loads, the victim's
+256-element load starves. The same contexts leave an LMUL 1 load within the
+commit bound (``iso_min_share_strided``), so the starvation shows only for
+the larger load.
 
 Invariants
 ----------
