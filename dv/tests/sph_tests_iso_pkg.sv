@@ -392,11 +392,19 @@ package sph_tests_iso_pkg;
       longint unsigned idle_total;
       longint unsigned total;
       int idle_ctx = NumCtx - 1;
+      int preg_cap;
       real kept;
       fork
         feed();
       join_none
       write_weights();
+
+      // Another shared-register cap, reported without a target
+      if ($value$plusargs("preg_cap=%d", preg_cap)) begin
+        foreach (cores[c]) apb.write(ctx_reg(c, RegPreg), 32'(preg_cap));
+        label = $sformatf("fairness, shared-register cap %0d", preg_cap);
+        check = 0;
+      end
       foreach (cores[c]) begin
         active[c] = 1;
         start_feeding(c);
@@ -424,7 +432,7 @@ package sph_tests_iso_pkg;
             $sformatf(
             "with context %0d idle the others commit %0.1f%% of the total", idle_ctx, 100.0 * kept
             ));
-        if (kept < 0.90)
+        if (check && kept < 0.90)
           miss($sformatf(
                "the idle context's share was not taken up (%0.1f%% of the total)", 100.0 * kept));
         figure(label, $sformatf(
@@ -435,7 +443,7 @@ package sph_tests_iso_pkg;
                window_cycles,
                100.0 * kept,
                verdict(
-                   1, !missed
+                   check, !missed
                )
                ));
       end else begin
