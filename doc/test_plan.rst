@@ -267,6 +267,11 @@ Large build, seed 1, in Verilator.
      - Shares 0.254, 0.254 and 0.491 against 0.25, 0.25 and 0.5, 1.7% off.
        The three commit 97% of the four-context total
      - Met
+   * - Fairness, shared-register cap 32 on every context, in the simulator
+       (``+preg_cap=32``)
+     - Shares 0.152, 0.152, 0.303 and 0.393, up to 21.6% off. With
+       context 3 idle, 2.1% off
+     - No target
    * - Isolation
      - Not measured, indexed loads trap as illegal instructions
      - Missed
