@@ -470,16 +470,18 @@ package sph_tests_mem_pkg;
       longint unsigned src = base + TableArea;
       longint unsigned line;
       longint unsigned start;
+      int fault;
       use_ctx(0, base, bound);
       set_latency(40, 200);
       preload_bytes(src, 64'h1_0000);
       preload_bytes(bound - 64'h1000, 64'h1000);
       add_register_init(0);
 
-      // Window fault at element 100 trims vl
-      sph_tb_log::info("vle64ff with a window fault at element 100");
+      // Window fault late in the group trims vl
+      fault = int'(vlmax(64, 4)) - 28;
+      sph_tb_log::info($sformatf("vle64ff with a window fault at element %0d", fault));
       add(0, rvv::vsetvli(5, 10, 64, 4), vlmax(64, 4));
-      add(0, rvv::vleff(64, DataReg, 11), bound - 100 * 8);
+      add(0, rvv::vleff(64, DataReg, 11), bound - fault * 8);
       add(0, rvv::vse(64, DataReg, 11), take_out(0, group_bytes(4)));
       add(0, rvv::csrr(6, CsrVl));
       add_group_store(0, DataReg, 64, 4);
@@ -636,7 +638,7 @@ package sph_tests_mem_pkg;
       offsets[count-1] = offsets[3];
       offsets[count/2+5] = offsets[17];
       offsets[100] = offsets[99];
-      for (int i = 0; i < 16; i++) offsets[count/4+i*16] = offsets[1];
+      for (int i = 0; i < 16 && count / 4 + i * 16 < count; i++) offsets[count/4+i*16] = offsets[1];
       add_index_load(0, IndexReg, 64, offsets);
       add(0, rvv::vsetvli(5, 10, 64, 8), count);
       add(0, rvv::vsuxei(64, StoreReg, 11, IndexReg), dest);
