@@ -70,8 +70,8 @@ package sph_tests_mem_pkg;
     endfunction
 
     // Fill every register of a context with known values
-    function void add_register_init(int ctx);
-      longint unsigned addr = ctx_base(ctx) + OldArea;
+    function void add_register_init(int ctx, longint unsigned addr = 0);
+      if (addr == 0) addr = ctx_base(ctx) + OldArea;
       preload_bytes(addr, dump_bytes());
       add(ctx, rvv::vsetvli(5, 10, 64, 8), vlmax(64, 8));
       for (int group = 0; group < 4; group++)
@@ -866,6 +866,72 @@ package sph_tests_mem_pkg;
     endfunction
   endclass
 
+  // Unit-stride stores against loads of the same bytes, two contexts on windows that meet mid-chunk
+  class sph_test_overlap_unit extends sph_mem_test;
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    function void add_orders(int ctx, longint unsigned area);
+      int lmul = ctx == 0 ? 4 : 2;
+      longint unsigned count = vlmax(64, lmul);
+      longint unsigned bytes = group_bytes(lmul);
+      add(ctx, rvv::vsetvli(5, 10, 64, lmul), count);
+
+      // Store then load, with the load shifted by a line and by a word
+      add(ctx, rvv::vse(64, StoreReg, 11), area);
+      add(ctx, rvv::vle(64, DataReg, 11), area);
+      add(ctx, rvv::vle(64, 4, 11), area + 64'h48);
+      add_group_store(ctx, DataReg, 64, lmul);
+      add_group_store(ctx, 4, 64, lmul);
+
+      // Load then store over it
+      add(ctx, rvv::vsetvli(5, 10, 64, lmul), count);
+      add(ctx, rvv::vle(64, DataReg, 11), area + bytes);
+      add(ctx, rvv::vse(64, StoreReg, 11), area + bytes + 8);
+      add_group_store(ctx, DataReg, 64, lmul);
+
+      // Two stores over each other, then a load across both
+      add(ctx, rvv::vsetvli(5, 10, 64, lmul), count - 3);
+      add(ctx, rvv::vse(64, StoreReg, 11), area + 2 * bytes);
+      add(ctx, rvv::vse(64, DataReg, 11), area + 2 * bytes + 64'h88);
+      add(ctx, rvv::vle(64, 4, 11), area + 2 * bytes + 64'h40);
+      add_group_store(ctx, 4, 64, lmul);
+
+      // SEW 32 store into the upper halves, then a strided load back down
+      add(ctx, rvv::vsetvli(5, 10, 32, lmul), vlmax(32, lmul) - 1);
+      add(ctx, rvv::vse(32, StoreReg, 11), area + 3 * bytes + 4);
+      add(ctx, rvv::vsetvli(5, 10, 64, lmul), count);
+      add(ctx, rvv::vlse(64, DataReg, 11, 12), area + 3 * bytes + 8 * (count - 1), -8);
+      add_group_store(ctx, DataReg, 64, lmul);
+
+      // Store, fence, load
+      add(ctx, rvv::vse(64, StoreReg, 11), area + 5 * bytes);
+      add(ctx, rvv::fence());
+      add(ctx, rvv::vle(64, DataReg, 11), area + 5 * bytes + 64'hC0);
+      add_group_store(ctx, DataReg, 64, lmul);
+    endfunction
+
+    virtual function void build();
+      longint unsigned start = ctx_base(0);
+      longint unsigned split = start + 64'h4_0040;
+      use_ctx(0, start, split);
+      use_ctx(1, split, split + 64'h4_0000);
+      set_latency(40, 120, 200, 300);
+      for (int c = 0; c < 2; c++) begin
+        longint unsigned base = c == 0 ? start : split;
+        out_next[c] = base + 64'h2_0000;
+        add_register_init(c, base + 64'h1_0000);
+      end
+
+      // The first context works up to its bound and the second from its base
+      preload_bytes(split - 64'h8000, 64'h1_0000);
+      add_orders(0, split - 7 * group_bytes(4));
+      add_orders(1, split);
+      for (int c = 0; c < 2; c++) add_dump(c, (c == 0 ? start : split) + 64'h3_0000);
+    endfunction
+  endclass
+
   // SLVERR and DECERR on the B of committed scatters and strided stores
   class sph_test_store_b_error extends sph_mem_test;
     longint unsigned err_line;
@@ -1358,6 +1424,7 @@ package sph_tests_mem_pkg;
     sph_test_masked_off_store masked_off_store;
     sph_test_scatter_hold scatter_hold;
     sph_test_overlap overlap;
+    sph_test_overlap_unit overlap_unit;
     sph_test_store_b_error store_b_error;
     sph_test_spmv_two_ctx spmv_two_ctx;
     sph_test_mem_random mem_random;
@@ -1406,6 +1473,10 @@ package sph_tests_mem_pkg;
       "mem_overlap": begin
         overlap = new(name, vif);
         return overlap;
+      end
+      "mem_overlap_unit": begin
+        overlap_unit = new(name, vif);
+        return overlap_unit;
       end
       "mem_store_b_error": begin
         store_b_error = new(name, vif);
