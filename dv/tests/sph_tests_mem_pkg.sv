@@ -124,12 +124,6 @@ package sph_tests_mem_pkg;
       return count;
     endfunction
 
-    function longint unsigned total_reads();
-      longint unsigned count = 0;
-      foreach (ports[p]) count += ports[p].reads;
-      return count;
-    endfunction
-
     // Run the programs through the reference alone, to check the tests themselves
     task dry_run();
       for (int c = 0; c < NumCtx; c++) begin
@@ -504,6 +498,16 @@ package sph_tests_mem_pkg;
       add(0, rvv::vse(32, DataReg, 11), take_out(0, group_bytes(8)));
       add_group_store(0, DataReg, 32, 8);
 
+      // DECERR on every line from element 200 of 512 on trims vl to 200
+      fault = int'(vlmax(64, 8)) * 25 / 64 / 8 * 8;
+      start = src + 64'hA000;
+      sph_tb_log::info($sformatf("vle64ff with DECERR from element %0d on", fault));
+      for (int line_index = fault / 8; line_index < int'(vlmax(64, 8)) / 8; line_index++)
+      add_read_error(start + line_index * LineBytes, AxiRespDecerr);
+      add(0, rvv::vsetvli(5, 10, 64, 8), vlmax(64, 8));
+      add(0, rvv::vleff(64, DataReg, 11), start);
+      add(0, rvv::vse(64, DataReg, 11), take_out(0, group_bytes(8)));
+
       // DECERR at element 0 traps, then the line is cleared and the load runs again
       start = src + 64'h4000;
       sph_tb_log::info("vle64ff with DECERR at element 0");
@@ -598,11 +602,89 @@ package sph_tests_mem_pkg;
     endfunction
   endclass
 
+  // Index rows written by an arithmetic step just before the gather that reads them
+  class sph_test_index_rows extends sph_mem_test;
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+      arith_extended_legal = 1;
+    endfunction
+
+    virtual function void build();
+      longint unsigned base = ctx_base(0);
+      longint unsigned table_addr = base + TableArea;
+      longint unsigned count = vlmax(64, 8);
+      use_ctx(0, base, base + WinSize);
+      set_latency(40, 300, -1, -1, 40);
+      preload_bytes(table_addr, 64'h1_0000);
+      add_register_init(0);
+      for (int pass = 0; pass < 3; pass++) begin
+        longint unsigned elements = base + IndexArea + pass * 64'h1000;
+        for (longint unsigned i = 0; i < count; i++)
+        preload_elem(elements + i * 4, 32, $urandom_range(64'h1_0000 / 8 - 1, 0));
+
+        // Element numbers, scaled to byte offsets, then the gather at e64/m8
+        add(0, rvv::vsetvli(5, 10, 32, 4), count);
+        add(0, rvv::vle(32, 4, 11), elements);
+        add(0, rvv::vsll_vi(4, 4, 3));
+        add(0, rvv::vsetvli(5, 10, 64, 8), pass == 1 ? count - 37 : count);
+        add(0, rvv::vluxei(32, DataReg, 11, 4), table_addr);
+        add_group_store(0, DataReg, 64, 8);
+      end
+      add_dump(0, base + WinSize - dump_bytes());
+    endfunction
+  endclass
+
+  // Indexed stores at every slot span while another context holds the shared store slots
+  class sph_test_scatter_slots extends sph_mem_test;
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    virtual function void build();
+      longint unsigned base0 = ctx_base(0);
+      longint unsigned base1 = ctx_base(1);
+      longint unsigned dest = base0 + TableArea;
+      int sews[4] = '{64, 64, 32, 32};
+      int index_eews[4] = '{64, 32, 64, 32};
+      int lmuls[4] = '{8, 2, 4, 8};
+      use_ctx(0, base0, base0 + WinSize);
+      use_ctx(1, base1, base1 + WinSize);
+      set_latency(40, 100, 250, 300);
+      add_register_init(0);
+      add_register_init(1);
+
+      // Long stores of the other context keep the shared slots busy
+      add(1, rvv::vsetvli(5, 10, 64, 8), vlmax(64, 8));
+      for (int i = 0; i < 12; i++)
+      add(1, rvv::vse(64, 8 * (i % 4), 11), take_out(1, group_bytes(8)));
+      add_dump(1, base1 + WinSize - dump_bytes());
+
+      foreach (sews[k]) begin
+        longint unsigned offsets[$];
+        longint unsigned vl = vlmax(sews[k], lmuls[k]);
+        random_offsets(vl, sews[k] / 8, 4 * vl, 3, 20, offsets);
+        add_index_load(0, IndexReg, index_eews[k], offsets);
+        add(0, rvv::vsetvli(5, 10, sews[k], lmuls[k]), vl);
+        add(0, rvv::vsuxei(index_eews[k], 8, 11, IndexReg), dest);
+        dest += 4 * vl * (sews[k] / 8);
+      end
+      add_dump(0, base0 + WinSize - dump_bytes());
+    endfunction
+
+    virtual task body();
+      bit [31:0] slots = {19'h0, 5'(NumSdbSlots - 6), 8'd3};
+      if (dry()) dry_run();
+      for (int c = 0; c < 2; c++) apb.write(ctx_reg(c, 12'h28), slots);
+      sph_tb_log::info($sformatf("store slots: minimum 3, cap %0d", NumSdbSlots - 6));
+      start_cores();
+      wait_cores();
+    endtask
+  endclass
+
   // Scatter corner cases: identical indices, duplicates across groups and micro-ops
   class sph_test_scatter_dups extends sph_mem_test;
     longint unsigned same_addr;
     longint unsigned same_addr32;
-    longint unsigned writes_before_dump;
 
     function new(string name, virtual sph_tb_if vif);
       super.new(name, vif);
@@ -1421,6 +1503,8 @@ package sph_tests_mem_pkg;
     sph_test_fof fof;
     sph_test_gather_fault gather_fault;
     sph_test_scatter_dups scatter_dups;
+    sph_test_index_rows index_rows;
+    sph_test_scatter_slots scatter_slots;
     sph_test_masked_off_store masked_off_store;
     sph_test_scatter_hold scatter_hold;
     sph_test_overlap overlap;
@@ -1457,6 +1541,14 @@ package sph_tests_mem_pkg;
       "mem_gather_fault": begin
         gather_fault = new(name, vif);
         return gather_fault;
+      end
+      "mem_index_rows": begin
+        index_rows = new(name, vif);
+        return index_rows;
+      end
+      "mem_scatter_slots": begin
+        scatter_slots = new(name, vif);
+        return scatter_slots;
       end
       "mem_scatter_dups": begin
         scatter_dups = new(name, vif);
