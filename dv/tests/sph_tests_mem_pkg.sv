@@ -36,13 +36,19 @@ package sph_tests_mem_pkg;
     // Memory timing of this test
     function void set_latency(int lat_min, int lat_max, int b_min = -1, int b_max = -1,
                               int interleave = 20);
+      int ready = $urandom_range(95, 40);
+      int valid = $urandom_range(95, 50);
       foreach (ports[p]) begin
         ports[p].lat_min = lat_min;
         ports[p].lat_max = lat_max;
         ports[p].b_lat_min = b_min;
         ports[p].b_lat_max = b_max;
         ports[p].interleave_pct = interleave;
+        ports[p].ready_pct = ready;
+        ports[p].valid_pct = valid;
       end
+      sph_tb_log::info($sformatf("AXI ready %0d%% and R and B valid %0d%% of cycles", ready, valid
+                       ));
       sph_tb_log::info($sformatf(
                        "memory latency %0d to %0d cycles, B %0d to %0d, %0d%% R interleave",
                        lat_min,
