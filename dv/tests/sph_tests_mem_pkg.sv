@@ -36,13 +36,19 @@ package sph_tests_mem_pkg;
     // Memory timing of this test
     function void set_latency(int lat_min, int lat_max, int b_min = -1, int b_max = -1,
                               int interleave = 20);
+      int ready = $urandom_range(95, 40);
+      int valid = $urandom_range(95, 50);
       foreach (ports[p]) begin
         ports[p].lat_min = lat_min;
         ports[p].lat_max = lat_max;
         ports[p].b_lat_min = b_min;
         ports[p].b_lat_max = b_max;
         ports[p].interleave_pct = interleave;
+        ports[p].ready_pct = ready;
+        ports[p].valid_pct = valid;
       end
+      sph_tb_log::info($sformatf("AXI ready %0d%% and R and B valid %0d%% of cycles", ready, valid
+                       ));
       sph_tb_log::info($sformatf(
                        "memory latency %0d to %0d cycles, B %0d to %0d, %0d%% R interleave",
                        lat_min,
@@ -70,8 +76,8 @@ package sph_tests_mem_pkg;
     endfunction
 
     // Fill every register of a context with known values
-    function void add_register_init(int ctx);
-      longint unsigned addr = ctx_base(ctx) + OldArea;
+    function void add_register_init(int ctx, longint unsigned addr = 0);
+      if (addr == 0) addr = ctx_base(ctx) + OldArea;
       preload_bytes(addr, dump_bytes());
       add(ctx, rvv::vsetvli(5, 10, 64, 8), vlmax(64, 8));
       for (int group = 0; group < 4; group++)
@@ -121,12 +127,6 @@ package sph_tests_mem_pkg;
     function longint unsigned total_writes();
       longint unsigned count = 0;
       foreach (ports[p]) count += ports[p].writes;
-      return count;
-    endfunction
-
-    function longint unsigned total_reads();
-      longint unsigned count = 0;
-      foreach (ports[p]) count += ports[p].reads;
       return count;
     endfunction
 
@@ -470,16 +470,18 @@ package sph_tests_mem_pkg;
       longint unsigned src = base + TableArea;
       longint unsigned line;
       longint unsigned start;
+      int fault;
       use_ctx(0, base, bound);
       set_latency(40, 200);
       preload_bytes(src, 64'h1_0000);
       preload_bytes(bound - 64'h1000, 64'h1000);
       add_register_init(0);
 
-      // Window fault at element 100 trims vl
-      sph_tb_log::info("vle64ff with a window fault at element 100");
+      // Window fault late in the group trims vl
+      fault = int'(vlmax(64, 4)) - 28;
+      sph_tb_log::info($sformatf("vle64ff with a window fault at element %0d", fault));
       add(0, rvv::vsetvli(5, 10, 64, 4), vlmax(64, 4));
-      add(0, rvv::vleff(64, DataReg, 11), bound - 100 * 8);
+      add(0, rvv::vleff(64, DataReg, 11), bound - fault * 8);
       add(0, rvv::vse(64, DataReg, 11), take_out(0, group_bytes(4)));
       add(0, rvv::csrr(6, CsrVl));
       add_group_store(0, DataReg, 64, 4);
@@ -501,6 +503,16 @@ package sph_tests_mem_pkg;
       add(0, rvv::vleff(32, DataReg, 11), start);
       add(0, rvv::vse(32, DataReg, 11), take_out(0, group_bytes(8)));
       add_group_store(0, DataReg, 32, 8);
+
+      // DECERR on every line from element 200 of 512 on trims vl to 200
+      fault = int'(vlmax(64, 8)) * 25 / 64 / 8 * 8;
+      start = src + 64'hA000;
+      sph_tb_log::info($sformatf("vle64ff with DECERR from element %0d on", fault));
+      for (int line_index = fault / 8; line_index < int'(vlmax(64, 8)) / 8; line_index++)
+      add_read_error(start + line_index * LineBytes, AxiRespDecerr);
+      add(0, rvv::vsetvli(5, 10, 64, 8), vlmax(64, 8));
+      add(0, rvv::vleff(64, DataReg, 11), start);
+      add(0, rvv::vse(64, DataReg, 11), take_out(0, group_bytes(8)));
 
       // DECERR at element 0 traps, then the line is cleared and the load runs again
       start = src + 64'h4000;
@@ -596,11 +608,89 @@ package sph_tests_mem_pkg;
     endfunction
   endclass
 
+  // Index rows written by an arithmetic step just before the gather that reads them
+  class sph_test_index_rows extends sph_mem_test;
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+      arith_extended_legal = 1;
+    endfunction
+
+    virtual function void build();
+      longint unsigned base = ctx_base(0);
+      longint unsigned table_addr = base + TableArea;
+      longint unsigned count = vlmax(64, 8);
+      use_ctx(0, base, base + WinSize);
+      set_latency(40, 300, -1, -1, 40);
+      preload_bytes(table_addr, 64'h1_0000);
+      add_register_init(0);
+      for (int pass = 0; pass < 3; pass++) begin
+        longint unsigned elements = base + IndexArea + pass * 64'h1000;
+        for (longint unsigned i = 0; i < count; i++)
+        preload_elem(elements + i * 4, 32, $urandom_range(64'h1_0000 / 8 - 1, 0));
+
+        // Element numbers, scaled to byte offsets, then the gather at e64/m8
+        add(0, rvv::vsetvli(5, 10, 32, 4), count);
+        add(0, rvv::vle(32, 4, 11), elements);
+        add(0, rvv::vsll_vi(4, 4, 3));
+        add(0, rvv::vsetvli(5, 10, 64, 8), pass == 1 ? count - 37 : count);
+        add(0, rvv::vluxei(32, DataReg, 11, 4), table_addr);
+        add_group_store(0, DataReg, 64, 8);
+      end
+      add_dump(0, base + WinSize - dump_bytes());
+    endfunction
+  endclass
+
+  // Indexed stores at every slot span while another context holds the shared store slots
+  class sph_test_scatter_slots extends sph_mem_test;
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    virtual function void build();
+      longint unsigned base0 = ctx_base(0);
+      longint unsigned base1 = ctx_base(1);
+      longint unsigned dest = base0 + TableArea;
+      int sews[4] = '{64, 64, 32, 32};
+      int index_eews[4] = '{64, 32, 64, 32};
+      int lmuls[4] = '{8, 2, 4, 8};
+      use_ctx(0, base0, base0 + WinSize);
+      use_ctx(1, base1, base1 + WinSize);
+      set_latency(40, 100, 250, 300);
+      add_register_init(0);
+      add_register_init(1);
+
+      // Long stores of the other context keep the shared slots busy
+      add(1, rvv::vsetvli(5, 10, 64, 8), vlmax(64, 8));
+      for (int i = 0; i < 12; i++)
+      add(1, rvv::vse(64, 8 * (i % 4), 11), take_out(1, group_bytes(8)));
+      add_dump(1, base1 + WinSize - dump_bytes());
+
+      foreach (sews[k]) begin
+        longint unsigned offsets[$];
+        longint unsigned vl = vlmax(sews[k], lmuls[k]);
+        random_offsets(vl, sews[k] / 8, 4 * vl, 3, 20, offsets);
+        add_index_load(0, IndexReg, index_eews[k], offsets);
+        add(0, rvv::vsetvli(5, 10, sews[k], lmuls[k]), vl);
+        add(0, rvv::vsuxei(index_eews[k], 8, 11, IndexReg), dest);
+        dest += 4 * vl * (sews[k] / 8);
+      end
+      add_dump(0, base0 + WinSize - dump_bytes());
+    endfunction
+
+    virtual task body();
+      bit [31:0] slots = {19'h0, 5'(NumSdbSlots - 6), 8'd3};
+      if (dry()) dry_run();
+      for (int c = 0; c < 2; c++) apb.write(ctx_reg(c, 12'h28), slots);
+      sph_tb_log::info($sformatf("store slots: minimum 3, cap %0d", NumSdbSlots - 6));
+      start_cores();
+      wait_cores();
+    endtask
+  endclass
+
   // Scatter corner cases: identical indices, duplicates across groups and micro-ops
   class sph_test_scatter_dups extends sph_mem_test;
     longint unsigned same_addr;
     longint unsigned same_addr32;
-    longint unsigned writes_before_dump;
 
     function new(string name, virtual sph_tb_if vif);
       super.new(name, vif);
@@ -636,7 +726,7 @@ package sph_tests_mem_pkg;
       offsets[count-1] = offsets[3];
       offsets[count/2+5] = offsets[17];
       offsets[100] = offsets[99];
-      for (int i = 0; i < 16; i++) offsets[count/4+i*16] = offsets[1];
+      for (int i = 0; i < 16 && count / 4 + i * 16 < count; i++) offsets[count/4+i*16] = offsets[1];
       add_index_load(0, IndexReg, 64, offsets);
       add(0, rvv::vsetvli(5, 10, 64, 8), count);
       add(0, rvv::vsuxei(64, StoreReg, 11, IndexReg), dest);
@@ -861,6 +951,72 @@ package sph_tests_mem_pkg;
       add(0, rvv::vle(64, StoreReg, 11), area + 64'h8000 + 64'h200);
       add_group_store(0, StoreReg, 64, 8);
       add_dump(0, base + WinSize - dump_bytes());
+    endfunction
+  endclass
+
+  // Unit-stride stores against loads of the same bytes, two contexts on windows that meet mid-chunk
+  class sph_test_overlap_unit extends sph_mem_test;
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    function void add_orders(int ctx, longint unsigned area);
+      int lmul = ctx == 0 ? 4 : 2;
+      longint unsigned count = vlmax(64, lmul);
+      longint unsigned bytes = group_bytes(lmul);
+      add(ctx, rvv::vsetvli(5, 10, 64, lmul), count);
+
+      // Store then load, with the load shifted by a line and by a word
+      add(ctx, rvv::vse(64, StoreReg, 11), area);
+      add(ctx, rvv::vle(64, DataReg, 11), area);
+      add(ctx, rvv::vle(64, 4, 11), area + 64'h48);
+      add_group_store(ctx, DataReg, 64, lmul);
+      add_group_store(ctx, 4, 64, lmul);
+
+      // Load then store over it
+      add(ctx, rvv::vsetvli(5, 10, 64, lmul), count);
+      add(ctx, rvv::vle(64, DataReg, 11), area + bytes);
+      add(ctx, rvv::vse(64, StoreReg, 11), area + bytes + 8);
+      add_group_store(ctx, DataReg, 64, lmul);
+
+      // Two stores over each other, then a load across both
+      add(ctx, rvv::vsetvli(5, 10, 64, lmul), count - 3);
+      add(ctx, rvv::vse(64, StoreReg, 11), area + 2 * bytes);
+      add(ctx, rvv::vse(64, DataReg, 11), area + 2 * bytes + 64'h88);
+      add(ctx, rvv::vle(64, 4, 11), area + 2 * bytes + 64'h40);
+      add_group_store(ctx, 4, 64, lmul);
+
+      // SEW 32 store into the upper halves, then a strided load back down
+      add(ctx, rvv::vsetvli(5, 10, 32, lmul), vlmax(32, lmul) - 1);
+      add(ctx, rvv::vse(32, StoreReg, 11), area + 3 * bytes + 4);
+      add(ctx, rvv::vsetvli(5, 10, 64, lmul), count);
+      add(ctx, rvv::vlse(64, DataReg, 11, 12), area + 3 * bytes + 8 * (count - 1), -8);
+      add_group_store(ctx, DataReg, 64, lmul);
+
+      // Store, fence, load
+      add(ctx, rvv::vse(64, StoreReg, 11), area + 5 * bytes);
+      add(ctx, rvv::fence());
+      add(ctx, rvv::vle(64, DataReg, 11), area + 5 * bytes + 64'hC0);
+      add_group_store(ctx, DataReg, 64, lmul);
+    endfunction
+
+    virtual function void build();
+      longint unsigned start = ctx_base(0);
+      longint unsigned split = start + 64'h4_0040;
+      use_ctx(0, start, split);
+      use_ctx(1, split, split + 64'h4_0000);
+      set_latency(40, 120, 200, 300);
+      for (int c = 0; c < 2; c++) begin
+        longint unsigned base = c == 0 ? start : split;
+        out_next[c] = base + 64'h2_0000;
+        add_register_init(c, base + 64'h1_0000);
+      end
+
+      // The first context works up to its bound and the second from its base
+      preload_bytes(split - 64'h8000, 64'h1_0000);
+      add_orders(0, split - 7 * group_bytes(4));
+      add_orders(1, split);
+      for (int c = 0; c < 2; c++) add_dump(c, (c == 0 ? start : split) + 64'h3_0000);
     endfunction
   endclass
 
@@ -1353,9 +1509,12 @@ package sph_tests_mem_pkg;
     sph_test_fof fof;
     sph_test_gather_fault gather_fault;
     sph_test_scatter_dups scatter_dups;
+    sph_test_index_rows index_rows;
+    sph_test_scatter_slots scatter_slots;
     sph_test_masked_off_store masked_off_store;
     sph_test_scatter_hold scatter_hold;
     sph_test_overlap overlap;
+    sph_test_overlap_unit overlap_unit;
     sph_test_store_b_error store_b_error;
     sph_test_spmv_two_ctx spmv_two_ctx;
     sph_test_mem_random mem_random;
@@ -1389,6 +1548,14 @@ package sph_tests_mem_pkg;
         gather_fault = new(name, vif);
         return gather_fault;
       end
+      "mem_index_rows": begin
+        index_rows = new(name, vif);
+        return index_rows;
+      end
+      "mem_scatter_slots": begin
+        scatter_slots = new(name, vif);
+        return scatter_slots;
+      end
       "mem_scatter_dups": begin
         scatter_dups = new(name, vif);
         return scatter_dups;
@@ -1404,6 +1571,10 @@ package sph_tests_mem_pkg;
       "mem_overlap": begin
         overlap = new(name, vif);
         return overlap;
+      end
+      "mem_overlap_unit": begin
+        overlap_unit = new(name, vif);
+        return overlap_unit;
       end
       "mem_store_b_error": begin
         store_b_error = new(name, vif);
