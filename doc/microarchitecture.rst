@@ -451,9 +451,11 @@ cycle while a store transfer reads and a load writes the same slice.
 
 The FMA pipe is six stages deep from its input register. The operation is
 mapped onto ``a x b + c`` in the read data stage, so the first stage holds
-only the 16 x 16 partial products and the exponent difference. The sum is
-added in slices of 56 bits (40 at FP32) with carry-in 0 and 1, which keeps
-each stage to one carry chain.
+only the 12 x 12 partial products and the exponent difference, and the
+second stage reduces them with the aligned addend to two rows. The sum is
+added in slices of 48 bits (40 at FP32) with carry-in 0 and 1, and the
+fourth stage selects the slices. Every stage thus holds at most one carry
+chain or one small multiply.
 
 Every stage, slot and intake register carries its step's context and
 epoch. A flush drops the flushed context's steps only, and the lane group

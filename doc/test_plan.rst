@@ -78,6 +78,16 @@ Directed tests
    * - ``regmap``
      - Every register's reset value, read and write with byte strobes,
        RW1C, and PSLVERR on unmapped addresses and refused writes
+   * - ``lane_rate_fmacc``
+     - 16 ``vfmacc.vv`` at SEW 64 and LMUL 8 on loaded operands. A probe
+       bound into each lane group counts the accepted FMA row steps from the
+       first to the last, and the test fails below 0.95 per cycle in any
+       lane group
+   * - ``load_merge_policies``
+     - Loads whose vl or vstart falls inside a row, and masked loads, at
+       SEW 32 and 64 under the undisturbed and the agnostic tail and mask
+       policies. Every element outside the body or masked off must keep its
+       old value, which the reference model gives
 
 The register header is checked against the register table of the
 interface guide by ``dv/tests/check_regs_header.py``.

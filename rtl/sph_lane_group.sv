@@ -508,7 +508,7 @@ module sph_lane_group
   assign e0_wr_go = e0_live && !e0_partial && !(wb_live && (wb_bank == e0_bank)) &&
       !(ld_wr_want && (ld_wr_bank == e0_bank)) &&
       !(e1_live && (e1_bank == e0_bank)) && !(e1_live && e1_q.xlu && e0_q.xlu);
-  assign e0_rd_go = e0_live && e0_partial && !xr_busy_e0 &&
+  assign e0_rd_go = e0_q.wr.valid && e0_partial && !xr_busy_e0 &&
       !(arith_next_valid && (arith_next_bank == e0_bank));
   assign e0_free = !e0_q.wr.valid || !e0_live || e0_wr_go || e0_rd_go;
 

@@ -88,9 +88,11 @@ module sph_lg_collector
         req_bank[n] = bank[s][k];
         req_addr[n] = addr[s][k];
 
-        // A load write still held in the intake register must land before its word is read
-        req[n] = live[s] && need_q[s][k] && !(hold_valid_i && (hold_preg_i == preg[s][k])
-            && (hold_row_i == slot_q[s].row));
+        // A load write still held in the intake register must land before its
+        // word is read. Requests skip the flush check to keep it off the read
+        // ports, and a flushed slot only wastes reads until it retires.
+        req[n] = slot_q[s].valid && need_q[s][k] && !(hold_valid_i
+            && (hold_preg_i == preg[s][k]) && (hold_row_i == slot_q[s].row));
       end
     end
   end

@@ -27,7 +27,7 @@ module sph_lg_fma
   localparam int AbsW = ExpW + ManW;
 
   // Multiplier slices
-  localparam int ChunkW = 16;
+  localparam int ChunkW = 12;
   localparam int Chunks = (Prec + ChunkW - 1) / ChunkW;
   localparam int SigPadW = Chunks * ChunkW;
   localparam int PartW = 2 * ChunkW;
@@ -42,7 +42,7 @@ module sph_lg_fma
   localparam int AlignW = SumMagW + Prec;
   localparam int ShiftMax = AddendLsb + Prec;
   localparam int ShiftW = $clog2(ShiftMax + 1);
-  localparam int AddW = (ExpW > 8) ? 56 : 40;
+  localparam int AddW = 24;
   localparam int AddChunks = (SumW + AddW - 1) / AddW;
   localparam int LzcLevels = $clog2(SumMagW);
   localparam int LzcPad = 2 ** LzcLevels;
@@ -344,7 +344,7 @@ module sph_lg_fma
     end
   end
 
-  // Stage 3: add each 64-bit slice with carry-in 0 and 1
+  // Stage 3: add each slice with carry-in 0 and 1
 
   logic [SumW-1:0] total0_s3;
   logic [SumW-1:0] total1_s3;

@@ -111,11 +111,11 @@ module sph_lg_load_row
   // Wait for a load write of the row that is still in the intake register
   assign held = hold_valid_i && (hold_preg_i == step_q.vd) && (hold_row_i == step_q.row);
 
-  // Read the old and the new row of a partial row
+  // Read the old and the new row of a partial row, without the flush check
   assign rd_bank[RowOld] = bank_of(step_q.vs3, step_q.row);
   assign rd_bank[RowNew] = bank_of(step_q.vd, step_q.row);
-  assign served[RowOld] = live && need_q[RowOld] && !rd_busy_i[rd_bank[RowOld]];
-  assign served[RowNew] = live && need_q[RowNew] && !held && !rd_busy_i[rd_bank[RowNew]]
+  assign served[RowOld] = step_q.valid && need_q[RowOld] && !rd_busy_i[rd_bank[RowOld]];
+  assign served[RowNew] = step_q.valid && need_q[RowNew] && !held && !rd_busy_i[rd_bank[RowNew]]
       && !(served[RowOld] && (rd_bank[RowOld] == rd_bank[RowNew]));
 
   always_comb begin

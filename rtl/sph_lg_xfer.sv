@@ -89,9 +89,10 @@ module sph_lg_xfer
     end
   end
 
-  // Read the row, ahead of the collector in the cycle after it lost a bank to it
+  // Read the row, ahead of the collector in the cycle after it lost a bank to
+  // it. The read skips the flush check, and the data stage drops a flushed row.
   assign held = hold_valid_i && (hold_preg_i == step_q.src) && (hold_row_i == step_q.row);
-  assign req = live && !held;
+  assign req = step_q.valid && !held;
   assign rd_bank_o = bank_of(step_q.src, step_q.row);
   assign rd_addr_o = addr_of(step_q.src);
   assign pri_go = req && !rd_busy_i[rd_bank_o];

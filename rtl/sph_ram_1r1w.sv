@@ -32,12 +32,12 @@ module sph_ram_1r1w #(
 
   assign collide = rd_en_i && wr_en_i && (rd_addr_i == wr_addr_i);
 
+  // Capture the flag and the write data every cycle, so that the late read
+  // and write enables reach one flop only. Read data is therefore valid in the
+  // cycle after the read and not later.
   always_ff @(posedge clk_i) begin
-    if (rd_en_i) bypass_q <= collide;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (collide) bypass_data_q <= wr_data_i;
+    bypass_q <= collide;
+    bypass_data_q <= wr_data_i;
   end
 
   // Write-first: a read of the word written in the same cycle returns the new data
