@@ -452,15 +452,20 @@ cycle while a store transfer reads and a load writes the same slice.
 The FMA pipe is six stages deep from its input register. The operation is
 mapped onto ``a x b + c`` in the read data stage, so the first stage holds
 only the 12 x 12 partial products and the exponent difference, and the
-second stage reduces them with the aligned addend to two rows. The sum is
-added in slices of 48 bits (40 at FP32) with carry-in 0 and 1, and the
-fourth stage selects the slices. Every stage thus holds at most one carry
+second stage reduces them with the aligned addend to two rows. The third
+stage adds the two rows in slices of 24 bits with carry-in 0 and 1, and the
+fourth selects the slices. Every stage thus holds at most one short carry
 chain or one small multiply.
 
 Every stage, slot and intake register carries its step's context and
 epoch. A flush drops the flushed context's steps only, and the lane group
 raises ``lg_ctu_stale[ctx]`` while any register still holds a step of an
-older epoch.
+older epoch. Bank reads are requested without the flush check, to keep the
+flush off the read ports, so a flushed step can still read for a cycle or
+two, but it never writes.
+
+The RAM wrapper returns read data in the cycle after the read only. Every
+reader in the lane group takes it in that cycle.
 
 ``LatAlu``, ``LatMul``, ``LatFma`` and ``LatFmisc`` in ``sph_pkg`` are the
 nominal cycles from a step's acceptance to its VRF write, with no bank
