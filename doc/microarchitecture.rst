@@ -453,7 +453,7 @@ The FMA pipe is six stages deep from its input register. The operation is
 mapped onto ``a x b + c`` in the read data stage, so the first stage holds
 only the 12 x 12 partial products and the exponent difference, and the
 second stage reduces them with the aligned addend to two rows. The third
-stage adds the two rows in slices of 24 bits with carry-in 0 and 1, and the
+stage adds the two rows in slices of 32 bits with carry-in 0 and 1, and the
 fourth selects the slices. Every stage thus holds at most one short carry
 chain or one small multiply.
 

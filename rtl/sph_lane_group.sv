@@ -416,20 +416,28 @@ module sph_lane_group
   );
   assign wb_bank = bank_of(wb_q.vd, wb_q.row);
 
-  // Next cycle's arithmetic write, for the read-modify-write reservation
+  // Next cycle's arithmetic write, for the read-modify-write reservation. It
+  // is registered a cycle ahead to keep it off the bank read ports, and a row
+  // flushed meanwhile only delays the read by a cycle.
   logic  arith_next_valid;
   bank_t arith_next_bank;
+  logic  d_alu;
 
-  always_comb begin
-    if (x_q.valid && x_alu) begin
-      arith_next_valid = 1'b1;
-      arith_next_bank  = bank_of(x_q.vd, x_q.row);
-    end else if (mid_q[MidLast].valid) begin
-      arith_next_valid = 1'b1;
-      arith_next_bank  = bank_of(mid_q[MidLast].vd, mid_q[MidLast].row);
+  assign d_alu = (d_q.fu != FuMul) && (d_q.fu != FuFma) && (d_q.fu != FuFmisc);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arith_next_valid <= 1'b0;
+      arith_next_bank  <= '0;
+    end else if (d_live && d_alu) begin
+      arith_next_valid <= 1'b1;
+      arith_next_bank  <= bank_of(d_q.vd, d_q.row);
+    end else if (mid_q[MidLast-1].valid) begin
+      arith_next_valid <= 1'b1;
+      arith_next_bank  <= bank_of(mid_q[MidLast-1].vd, mid_q[MidLast-1].row);
     end else begin
-      arith_next_valid = fma_q[FmaLast].valid;
-      arith_next_bank  = bank_of(fma_q[FmaLast].vd, fma_q[FmaLast].row);
+      arith_next_valid <= fma_q[FmaLast-1].valid;
+      arith_next_bank  <= bank_of(fma_q[FmaLast-1].vd, fma_q[FmaLast-1].row);
     end
   end
 

@@ -42,7 +42,7 @@ module sph_lg_fma
   localparam int AlignW = SumMagW + Prec;
   localparam int ShiftMax = AddendLsb + Prec;
   localparam int ShiftW = $clog2(ShiftMax + 1);
-  localparam int AddW = 24;
+  localparam int AddW = 32;
   localparam int AddChunks = (SumW + AddW - 1) / AddW;
   localparam int LzcLevels = $clog2(SumMagW);
   localparam int LzcPad = 2 ** LzcLevels;
