@@ -110,6 +110,13 @@ module sph_lsq
   logic sort_idx;
   logic sort_idx_last_q;
 
+  // Ordering state per context
+  logic [NumCtx-1:0][MoqEntries-1:0][MoqEntries-1:0] moq_block;
+  logic [NumCtx-1:0][MoqEntries-1:0] moq_unfinished;
+  logic [NumCtx-1:0][MoqEntries-1:0] moq_known;
+  addr_t [NumCtx-1:0][MoqEntries-1:0] moq_lo;
+  addr_t [NumCtx-1:0][MoqEntries-1:0] moq_hi;
+
   // Mask bits per context
   rob_idx_t [NumCtx-1:0][MoqEntries-1:0][UopsPerInsn-1:0] moq_rob;
   rob_idx_t [NumCtx-1:0] agen_mask_rob;
@@ -223,6 +230,11 @@ module sph_lsq
         .ent_blocked_o   (moq_blocked[c]),
         .ent_disp_o      (moq_disp[c]),
         .ent_rob_o       (moq_rob[c]),
+        .ent_block_o     (moq_block[c]),
+        .ent_unfinished_o(moq_unfinished[c]),
+        .ent_known_o     (moq_known[c]),
+        .ent_lo_o        (moq_lo[c]),
+        .ent_hi_o        (moq_hi[c]),
         .ag_ptr_i        (ag_ptr[c]),
         .ag_busy_i       (ag_busy[c]),
         .ag_uop_i        (ag_uop[c]),
@@ -435,20 +447,25 @@ module sph_lsq
   );
 
   sph_lsq_rdsort u_rdsort (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (ctx_flush),
-      .sent_i     (sort_sent),
-      .held_o     (sort_held),
-      .srt_valid_i(isc_lsq_valid_i),
-      .srt_i      (isc_lsq_i),
-      .disp_i     (moq_disp),
-      .req_valid_o(line_req_valid),
-      .req_o      (line_req),
-      .req_ready_i(line_req_ready),
-      .cnt_o      (srt_cnt),
-      .cnt_moq_o  (srt_cnt_moq),
-      .cnt_uop_o  (srt_cnt_uop)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (ctx_flush),
+      .sent_i      (sort_sent),
+      .held_o      (sort_held),
+      .srt_valid_i (isc_lsq_valid_i),
+      .srt_i       (isc_lsq_i),
+      .disp_i      (moq_disp),
+      .block_i     (moq_block),
+      .unfinished_i(moq_unfinished),
+      .known_i     (moq_known),
+      .lo_i        (moq_lo),
+      .hi_i        (moq_hi),
+      .req_valid_o (line_req_valid),
+      .req_o       (line_req),
+      .req_ready_i (line_req_ready),
+      .cnt_o       (srt_cnt),
+      .cnt_moq_o   (srt_cnt_moq),
+      .cnt_uop_o   (srt_cnt_uop)
   );
 
   sph_lsq_xbar u_xbar (

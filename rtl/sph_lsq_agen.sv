@@ -119,7 +119,7 @@ module sph_lsq_agen
 
   // Hand an indexed entry to the index reader
   assign idx_start_o = (state_q == AgIdle) && (ptr_q != tail_i) && ent_ready_i[idx] && is_load
-      && !ent_blocked_i[idx] && is_indexed && !flush_i;
+      && is_indexed && !flush_i;
 
   // Bound the byte range of the current micro-op
   logic [GroupByteW-1:0] uop_lo;
@@ -170,9 +170,11 @@ module sph_lsq_agen
   assign s_mask_ok = !desc.masked || (ent_disp_i[idx][s_uop] && mask_ready_i);
 
   always_comb begin
-    s1_d.uop   = s_uop;
+    s1_d.uop = s_uop;
     s1_d.elem0 = elem_q;
-    s1_d.mask  = SorterWidth'(mask_bits_i >> (elem_q & vl_t'((1 << elem_log) - 1)));
+    // An early load may not have its ROB entry yet, so only a masked load reads the bits
+    s1_d.mask = desc.masked ? SorterWidth'(mask_bits_i >> (elem_q & vl_t'((1 << elem_log) - 1)))
+                            : '1;
     for (int k = 0; k < SorterWidth; k++) s1_d.addr[k] = cur_q + mult_q[k];
   end
 
@@ -332,7 +334,7 @@ module sph_lsq_agen
           if (ptr_q != tail_i && ent_ready_i[idx]) begin
             if (!is_load) begin
               ptr_q <= ptr_q + 1'b1;
-            end else if (!ent_blocked_i[idx]) begin
+            end else if (!ent_blocked_i[idx] || (desc.mode != MemUnit)) begin
               logic [AddrW:0] last;
               last = {1'b0, cfg_i.win_bound} - (desc.eew64 ? (AddrW + 1)'(8) : (AddrW + 1)'(4));
               uop_q <= '0;

@@ -32,6 +32,11 @@ module sph_lsq_moq
     output logic      [MoqEntries-1:0]                  ent_blocked_o,
     output logic      [MoqEntries-1:0][UopsPerInsn-1:0] ent_disp_o,
     output rob_idx_t  [MoqEntries-1:0][UopsPerInsn-1:0] ent_rob_o,
+    output logic      [MoqEntries-1:0][ MoqEntries-1:0] ent_block_o,
+    output logic      [MoqEntries-1:0]                  ent_unfinished_o,
+    output logic      [MoqEntries-1:0]                  ent_known_o,
+    output addr_t     [MoqEntries-1:0]                  ent_lo_o,
+    output addr_t     [MoqEntries-1:0]                  ent_hi_o,
     input  moq_ptr_t                                    ag_ptr_i,
     input  logic                                        ag_busy_i,
     input  uop_idx_t                                    ag_uop_i,
@@ -207,6 +212,15 @@ module sph_lsq_moq
   assign ent_ready_o = ready_q & valid_q;
   assign ent_disp_o = disp_q;
   assign ent_rob_o = rob_q;
+  assign ent_block_o = block_q;
+  assign ent_unfinished_o = unfinished_store;
+  assign ent_lo_o = lo_q;
+  assign ent_hi_o = hi_q;
+
+  // Only a unit-stride store has its range before its groups are sorted
+  always_comb begin
+    for (int j = 0; j < N; j++) ent_known_o[j] = desc_q[j].store && (desc_q[j].mode == MemUnit);
+  end
 
   always_comb begin
     for (int j = 0; j < N; j++) begin
@@ -372,7 +386,7 @@ module sph_lsq_moq
             + ((VlW + 2)'((int'(wk_row_q) * RowHalvesLsq + g * LgHalves + h)) >> (wk_desc.eew64 ? 1 : 0));
         mask_idx = MaskIdxW'(elem) & MaskIdxW'((1 << wk_log) - 1);
         rpt_post_data_o[g].delivered[h] = (elem >= (VlW + 2)'(wk_desc.vstart))
-            && (elem < (VlW + 2)'(body_hi)) && wk_mask_i[mask_idx];
+            && (elem < (VlW + 2)'(body_hi)) && (!wk_desc.masked || wk_mask_i[mask_idx]);
       end
     end
     if (wk_state_q == WkIdle && wk_q != tail_q && valid_q[wk_idx] && ready_q[wk_idx]

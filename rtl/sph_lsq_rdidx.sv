@@ -207,7 +207,7 @@ module sph_lsq_rdidx
       want_meta[c].offset = 5'(grp_elem & ((VlW + 2)'(1 << k_log) - 1'b1));
       want_meta[c].elem0 = vl_t'(uop_lo + grp_elem);
       want_meta[c].width = (GroupLogMax + 1)'(1 << g_log);
-      want_meta[c].mask = SorterWidth'(mask_bits_i[c] >> grp_elem);
+      want_meta[c].mask = desc_q[c].masked ? SorterWidth'(mask_bits_i[c] >> grp_elem) : '1;
     end
   end
 

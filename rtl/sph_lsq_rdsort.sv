@@ -15,8 +15,13 @@ module sph_lsq_rdsort
     input  logic                                srt_valid_i,
     input  isc_out_t                            srt_i,
 
-    // Dispatch state of each context
-    input logic [NumCtx-1:0][MoqEntries-1:0][UopsPerInsn-1:0] disp_i,
+    // Dispatch and ordering state of each context
+    input logic  [NumCtx-1:0][MoqEntries-1:0][UopsPerInsn-1:0] disp_i,
+    input logic  [NumCtx-1:0][MoqEntries-1:0][ MoqEntries-1:0] block_i,
+    input logic  [NumCtx-1:0][MoqEntries-1:0]                  unfinished_i,
+    input logic  [NumCtx-1:0][MoqEntries-1:0]                  known_i,
+    input addr_t [NumCtx-1:0][MoqEntries-1:0]                  lo_i,
+    input addr_t [NumCtx-1:0][MoqEntries-1:0]                  hi_i,
 
     // Line requests
     output logic    [NumCtx-1:0][NumPorts-1:0] req_valid_o,
@@ -49,9 +54,17 @@ module sph_lsq_rdsort
     logic [BlockW-1:0] block;
     word_map_t words;
     group_mask_t heads;
+    logic [MoqEntries-1:0] blockers;
     line_addr_t [SorterWidth-1:0] line;
     group_mask_t [SorterWidth-1:0] members;
   } group_rec_t;
+
+  logic  srt_take;
+  ctx_t  srt_ctx;
+  addr_t srt_last;
+  assign srt_ctx  = srt_i.ctx;
+  assign srt_last = srt_i.max_addr + (srt_i.eew64 ? addr_t'(7) : addr_t'(3));
+  assign srt_take = srt_valid_i && !srt_i.store && !flush_i[srt_ctx];
 
   // Convert the sorter output
   group_rec_t srt_rec;
@@ -59,11 +72,17 @@ module sph_lsq_rdsort
   assign srt_tag = srt_i.tag;
   always_comb begin
     srt_rec.epoch = srt_i.epoch;
-    srt_rec.moq = srt_tag.moq;
-    srt_rec.uop = srt_tag.uop;
+    srt_rec.moq   = srt_tag.moq;
+    srt_rec.uop   = srt_tag.uop;
     srt_rec.block = srt_i.slots[0].elem[ElemW-1:GroupIdxW];
-    srt_rec.words = '0;
-    srt_rec.heads = '0;
+
+    // Keep the older stores and fences that the group's range may meet
+    for (int j = 0; j < MoqEntries; j++) begin
+      srt_rec.blockers[j] = block_i[srt_ctx][srt_tag.moq][j] && (!known_i[srt_ctx][j]
+          || ((lo_i[srt_ctx][j] <= srt_last) && (srt_i.min_addr < hi_i[srt_ctx][j])));
+    end
+    srt_rec.words   = '0;
+    srt_rec.heads   = '0;
     srt_rec.members = '0;
     for (int s = 0; s < SorterWidth; s++) begin
       srt_rec.line[s]  = srt_i.slots[s].addr[AddrW-1:LineOffsetW];
@@ -80,10 +99,6 @@ module sph_lsq_rdsort
     end
   end
 
-  logic srt_take;
-  ctx_t srt_ctx;
-  assign srt_ctx  = srt_i.ctx;
-  assign srt_take = srt_valid_i && !srt_i.store && !flush_i[srt_ctx];
 
   // Per-context queues in one buffer
   ptr_t [NumCtx-1:0] wr_ptr_q;
@@ -119,6 +134,15 @@ module sph_lsq_rdsort
     end
   end
 
+  // Hold a group while an older store or fence that its range may meet is unfinished
+  // The blocker set is narrowed by the entry's own live set, which loses entries as they free.
+  logic [NumCtx-1:0] clear;
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      clear[c] = ((cur[c].blockers & block_i[c][cur[c].moq] & unfinished_i[c]) == '0);
+    end
+  end
+
   // Send the lowest waiting line of each port
   group_mask_t [NumCtx-1:0] sent_lines;
   logic [NumCtx-1:0] pop;
@@ -143,7 +167,7 @@ module sph_lsq_rdsort
         for (int s = 0; s < SorterWidth; s++) begin
           waiting[s] = cur_left[c][s] && ((NumPorts == 1) || (int'(cur[c].line[s][PortBit]) == p));
         end
-        any = cur_valid[c] && (waiting != '0) && !flush_i[c];
+        any = cur_valid[c] && (waiting != '0) && !flush_i[c] && clear[c];
         sel = '0;
         for (int s = SorterWidth - 1; s >= 0; s--) begin
           if (waiting[s]) sel = group_idx_t'(s);
