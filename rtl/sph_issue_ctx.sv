@@ -322,20 +322,7 @@ module sph_issue_ctx
         crack_d.old_valid = 1'b1;
         crack_d.vs3_valid = 1'b1;
         crack_d.mem = 1'b1;
-        crack_d.idx_valid = head.idx_valid;
-        crack_d.idx_rows = 4'(RowsPerReg);
-        if (head.idx64 && !head.sew64) begin
-          crack_d.vs2 = head.vs2 + areg_t'({uop_idx, 1'b0});
-          crack_d.vs1 = head.vs2 + areg_t'({uop_idx, 1'b1});
-          crack_d.idx_rows = 4'(2 * RowsPerReg);
-        end else if (!head.idx64 && head.sew64) begin
-          crack_d.vs2 = head.vs2 + areg_t'(uop_idx[2:1]);
-          crack_d.vs1 = crack_d.vs2;
-          crack_d.idx_first_row = uop_idx[0] ? row_t'(RowsPerReg / 2) : '0;
-          crack_d.idx_rows = 4'(RowsPerReg / 2);
-        end else begin
-          crack_d.vs1 = crack_d.vs2;
-        end
+        crack_d.to_xlu = head.masked;
       end
       KindStore: begin
         crack_d.to_rs = 1'b1;
@@ -344,6 +331,7 @@ module sph_issue_ctx
         crack_d.vs3_valid = 1'b1;
         crack_d.store = 1'b1;
         crack_d.mem = 1'b1;
+        crack_d.to_xlu = head.masked;
       end
       KindFence: begin
         crack_d.to_lsq = 1'b1;
@@ -364,6 +352,25 @@ module sph_issue_ctx
         crack_d.body_end   = '0;
       end
     endcase
+
+    // Name the index rows of an indexed load or store micro-op
+    // Index EEW 64 at SEW 32 reads two registers, index EEW 32 at SEW 64 half of one.
+    if (head.idx_valid && (head.kind inside {KindLoad, KindStore})) begin
+      crack_d.idx_valid = 1'b1;
+      crack_d.idx_rows  = 4'(RowsPerReg);
+      if (head.idx64 && !head.sew64) begin
+        crack_d.vs2 = head.vs2 + areg_t'({uop_idx, 1'b0});
+        crack_d.vs1 = head.vs2 + areg_t'({uop_idx, 1'b1});
+        crack_d.idx_rows = 4'(2 * RowsPerReg);
+      end else if (!head.idx64 && head.sew64) begin
+        crack_d.vs2 = head.vs2 + areg_t'(uop_idx[2:1]);
+        crack_d.vs1 = crack_d.vs2;
+        crack_d.idx_first_row = uop_idx[0] ? row_t'(RowsPerReg / 2) : '0;
+        crack_d.idx_rows = 4'(RowsPerReg / 2);
+      end else begin
+        crack_d.vs1 = crack_d.vs2;
+      end
+    end
   end
 
   assign crack_en = crack_load || crack_take_i || flush_i;

@@ -485,9 +485,26 @@ module sph_issue_decode
   assign mem_strided = (insn[27:26] == 2'b10);
   assign mem_indexed = insn[26];
 
+  // Whole-register loads take n x VLEN / EEW elements whatever vl and vtype are
+  logic mem_whole;
+  logic [1:0] whole_log;
+  logic whole_ok;
+  vl_t whole_vl;
+  assign mem_whole = mem_load && (insn[28:26] == 3'b000) && (field_vs2 == 5'b01000);
+  assign whole_ok = (insn[31:29] == 3'd0) || (insn[31:29] == 3'd1) || (insn[31:29] == 3'd3)
+      || (insn[31:29] == 3'd7);
+  assign whole_log = (insn[31:29] == 3'd7) ? 2'd3 : ((insn[31:29] == 3'd3) ? 2'd2 : insn[30:29]);
+  assign whole_vl = vl_t'((Vlen / 32) >> mem_eew64) << whole_log;
+
   // Take unmasked unit-stride accesses, strided loads and indexed loads
-  assign mem_form_ok = (insn[31:28] == '0) && vm && (((insn[27:26] == 2'b00) && (field_vs2 == '0))
-      || (mem_strided && mem_load) || (mem_indexed && mem_load));
+  // A masked load must not write v0
+  // Strided, indexed and masked stores are decoded and cracked like loads, but stay illegal
+  // while StoreFormsLegal is clear, because the store side does not take them yet.
+  localparam bit StoreFormsLegal = 1'b0;
+  logic mem_form_any;
+  assign mem_form_any = ((insn[27:26] == 2'b00) && (field_vs2 == '0)) || mem_strided || mem_indexed;
+  assign mem_form_ok = (insn[31:28] == '0) && mem_form_any && (mem_load ? (vm || (field_vd != '0))
+      : ((vm && (insn[27:26] == 2'b00)) || StoreFormsLegal));
 
   // EMUL is LMUL x EEW / SEW and must lie in 1 to 8
   // Indexed data follows SEW and LMUL, and its index group may be half of one register.
@@ -501,14 +518,16 @@ module sph_issue_decode
   // Refuse an overlap of data and indices of different widths
   assign data_span = 6'(6'd1 << lmul_log);
   assign idx_span = 6'(6'd1 << idx_emul_log);
-  assign idx_overlap = (mem_eew64 != sew64) && ({1'b0, field_vd} < {1'b0, field_vs2} + idx_span)
+  assign idx_overlap = mem_load && (mem_eew64 != sew64) && ({1'b0, field_vd} < {1'b0, field_vs2} + idx_span)
       && ({1'b0, field_vs2} < {1'b0, field_vd} + data_span);
 
-  assign mem_legal = (mem_load || mem_store) && mem_eew_ok && mem_form_ok && !vill_i &&
+  assign mem_legal = (mem_load || mem_store) && mem_eew_ok && ((mem_form_ok && !vill_i &&
       (mem_indexed ? (idx_emul_ok && idx_aligned && !idx_overlap) : !mem_emul_sum[2]) &&
       aligned(
       field_vd, mem_emul_log
-  );
+  )) || (mem_whole && vm && whole_ok && aligned(
+      field_vd, whole_log
+  )));
 
   // Vector CSR accesses
   logic csr_hit;
@@ -564,14 +583,16 @@ module sph_issue_decode
 
   // Split the register group at vstart and vl
   logic elem64;
+  vl_t eff_vl;
   logic body_empty;
   vl_t vl_last;
   logic [2:0] uop_first;
   logic [2:0] uop_last;
 
   assign elem64 = (mem_legal && !mem_indexed) ? mem_eew64 : sew64;
-  assign body_empty = (vstart_i >= vl_i);
-  assign vl_last = vl_i - vl_t'(1);
+  assign eff_vl = (mem_legal && mem_whole) ? whole_vl : vl_i;
+  assign body_empty = (vstart_i >= eff_vl);
+  assign vl_last = eff_vl - vl_t'(1);
   assign uop_first = elem64 ? vstart_i[ElemShift-1+:3] : vstart_i[ElemShift+:3];
   assign uop_last = elem64 ? vl_last[ElemShift-1+:3] : vl_last[ElemShift+:3];
 
@@ -600,7 +621,7 @@ module sph_issue_decode
     entry_o.vd = field_vd;
     entry_o.vs1 = field_vs1;
     entry_o.vs2 = field_vs2;
-    entry_o.vl = vl_i;
+    entry_o.vl = eff_vl;
     entry_o.vstart = vstart_i;
     entry_o.sew64 = elem64;
     entry_o.uop_first = uop_first;
@@ -625,6 +646,7 @@ module sph_issue_decode
       entry_o.fu = mem_store ? FuStore : FuLoad;
       entry_o.idx_valid = mem_indexed;
       entry_o.idx64 = mem_eew64;
+      entry_o.masked = !vm;
     end else if (fence_hit) begin
       entry_o.kind = KindFence;
       entry_o.op   = OpFence;
@@ -662,17 +684,22 @@ module sph_issue_decode
       if (mem_indexed) begin
         desc_o.mode = insn[27] ? MemIdxOrd : MemIdxUnord;
       end else begin
-        desc_o.mode = mem_strided ? MemStrided : MemUnit;
+        desc_o.mode = (mem_strided || !vm) ? MemStrided : MemUnit;
       end
-      desc_o.eew64 = elem64;
-      desc_o.idx64 = mem_indexed && mem_eew64;
-      desc_o.sew64 = sew64;
-      desc_o.base = issue_i.rs1[AddrW-1:0];
+      desc_o.eew64  = elem64;
+      desc_o.idx64  = mem_indexed && mem_eew64;
+      desc_o.sew64  = sew64;
+      desc_o.base   = issue_i.rs1[AddrW-1:0];
       desc_o.stride = issue_i.rs2;
-      desc_o.vl = vl_i;
+      desc_o.masked = !vm;
+
+      // A masked unit-stride load walks its elements as a strided one, so the mask applies
+      // before the window check
+      if (!mem_strided && !mem_indexed) desc_o.stride = mem_eew64 ? XlenW'(8) : XlenW'(4);
+      desc_o.vl = eff_vl;
       desc_o.vstart = vstart_i;
-      desc_o.nregs = 4'(4'd1 << mem_emul_log);
-      desc_o.early = mem_load && !mem_indexed;
+      desc_o.nregs = 4'(4'd1 << (mem_whole ? whole_log : mem_emul_log));
+      desc_o.early = mem_load && !mem_indexed && vm;
     end
   end
 
