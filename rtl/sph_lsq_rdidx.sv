@@ -280,6 +280,7 @@ module sph_lsq_rdidx
   end
 
   // Add the base to every index
+  // A group narrower than the sorter keeps each element at its number modulo the sorter width.
   logic [SorterWidth-1:0][XlenW-1:0] b_addr_d;
   always_comb begin
     logic [RowW-1:0] row;
@@ -287,12 +288,12 @@ module sph_lsq_rdidx
     for (int i = 0; i < SorterWidth; i++) begin
       xlen_t index;
       int pos;
-      pos   = int'(a_q.offset) + i;
+      pos   = int'(a_q.offset) + i - int'(a_q.elem0[GroupLogMax-1:0]);
       index = '0;
       if (a_q.idx64) begin
-        if (pos < RowBytes / 8) index = row[64*pos+:64];
+        if (pos >= 0 && pos < RowBytes / 8) index = row[64*pos+:64];
       end else begin
-        if (pos < RowBytes / 4) index = XlenW'(row[32*pos+:32]);
+        if (pos >= 0 && pos < RowBytes / 4) index = XlenW'(row[32*pos+:32]);
       end
       b_addr_d[i] = XlenW'(desc_q[a_q.ctx].base) + index;
     end
@@ -312,13 +313,15 @@ module sph_lsq_rdidx
     c_fault_elem = '0;
     c_fault_mis = 1'b0;
     for (int i = 0; i < SorterWidth; i++) begin
+      int   rel;
       vl_t  elem;
       logic body;
       logic mis;
       logic out;
-      elem = b_q.elem0 + vl_t'(i);
-      body = ((GroupLogMax + 1)'(i) < b_q.width) && (elem >= desc_q[b_q.ctx].vstart)
-          && (elem < desc_q[b_q.ctx].vl) && b_q.mask[i];
+      rel = i - int'(b_q.elem0[GroupLogMax-1:0]);
+      elem = b_q.elem0 + vl_t'(rel);
+      body = (rel >= 0) && (rel < int'(b_q.width)) && (elem >= desc_q[b_q.ctx].vstart)
+          && (elem < desc_q[b_q.ctx].vl) && b_q.mask[rel[GroupLogMax-1:0]];
       mis = b_q.eew64 ? (b_addr_q[i][2:0] != '0) : (b_addr_q[i][1:0] != '0);
       out = (b_addr_q[i][XlenW-1:AddrW] != '0) || empty_q[b_q.ctx]
           || (b_addr_q[i][AddrW-1:0] < cfg_i[b_q.ctx].win_base)
