@@ -1,13 +1,140 @@
-Memory ordering models
-======================
+Memory ordering and the load path
+=================================
 
 The load-store queue keeps loads and stores of one context in program order
-while AXI returns reads and write responses in any order. Two Murphi models
-check its ordering rules at the smallest size at which requests collide. The
-message model follows the messages of each instruction (AR, R, AW with its W,
-B, commit and flush) and treats any message that the receiving state does
-not expect as an error. The pipeline model steps the queue's tables cycle by
-cycle. Both are in ``dv/murphi/``.
+while AXI returns reads and write responses in any order. This guide
+describes how loads find their lines and trackers, then the ordering rules
+and the two Murphi models that check them at the smallest size at which
+requests collide. The message model follows the messages of each
+instruction (AR, R, AW with its W, B, commit and flush) and treats any
+message that the receiving state does not expect as an error. The pipeline
+model steps the queue's tables cycle by cycle. Both are in ``dv/murphi/``.
+
+Load path
+---------
+
+Each context's address generation walks its memory-order entries in program
+order, one entry at a time. Unit-stride loads are cut into bursts of up to
+four lines inside one 256-byte chunk and go straight to the read ports.
+Strided and indexed loads go through the sorter in groups of up to 16
+element addresses, aligned to 16 element numbers of one micro-op, at one
+group per cycle.
+
+At the start of a strided load, address generation forms the first 15
+multiples of the stride and the offset of the first group, one add each per
+cycle, so no multiplier is needed. After that it adds the multiples to the
+group's base address in one cycle and checks the window and alignment of
+all 16 elements in the next.
+
+The reservation station bank of every lane group sends the index rows of an
+indexed micro-op to the load-store queue as ``XferIndex`` transfers. Each
+step is sent when the row it reads is ready in that lane group, and the
+steps of one context go out in dispatch order. The queue keeps the index
+rows of up to ``IdxJobSlots`` micro-ops per context in one RAM per lane
+group, and a bank starts the rows of a micro-op only when the queue has
+freed a slot for that context (``lsq_rs_idx_free``). The index reader picks
+a context whose next group has all its rows, reads one row, adds the base
+to each index in the next cycle, and checks the window and alignment in the
+cycle after. An index row of EEW 32 holds two groups in the large build. In
+the small build a row holds 4 (EEW 64) or 8 (EEW 32) indices, so its groups
+are that size.
+
+A masked load never issues early. Its micro-ops wait for their mask bits
+from the cross-lane unit, and masked-off elements are dropped from their
+groups before the window check, so they neither fault nor take a line. A
+masked unit-stride load is walked as a strided load with a stride of one
+element. Whole-register loads are unit-stride loads of n x VLEN / EEW
+elements. Index rows of stores travel the same transfer path but go to the
+store data slots, and they take no index slot.
+
+Elements are checked in ascending element order. The first element that
+lies outside the window or is not aligned to its EEW cuts its group there,
+and no later element of the instruction is requested. The element becomes
+the instruction's fault, with vstart at that element, unless a lower one
+has already faulted. An R response with SLVERR or DECERR is a fault at the
+lowest element its line serves.
+
+A unit-stride load knows its byte range when its descriptor arrives, and it
+starts only when no older unfinished store or fence of its context meets
+that range. A strided or indexed load starts at once, and each of its
+sorted groups takes its range from the sorter's lowest and highest address.
+The group records the older stores and fences that the range may meet:
+unit-stride stores whose range overlaps it, every strided or indexed store
+(its range is not known), and every fence. The group sends no request while
+any of them is unfinished.
+
+Behind the sorter, sorted load groups of every context wait in one RAM,
+``SortBufDepth`` (32) groups per context. A group enters the sorter only
+while the context's groups in the sorter and in this buffer number fewer
+than 32, so the sorter never stalls. The depth covers the time from a
+group's address generation to its last request, about 17 cycles, with room
+to spare. Each cycle a context sends up to one
+request per port from its oldest group: the lowest line of that port that
+is still waiting, paired with the next line as a two-beat burst when that
+line follows in the same chunk. A request lists the elements it serves and
+the word of each element in its line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Value
+     - Where
+   * - Group width
+     - 16 element addresses, aligned to 16 element numbers
+     - ``SorterWidth``
+   * - Index slots per context
+     - 4 micro-ops
+     - ``IdxJobSlots``
+   * - Sorted groups per context
+     - 32
+     - ``SortBufDepth``
+   * - Lines per request from a sorted group
+     - 1, or 2 adjacent lines of one chunk
+     -
+
+Read trackers
+-------------
+
+A read tracker is allocated in the cycle its AR issues. Each port picks a
+context by weighted deficit arbitration with cost in beats, among contexts
+whose oldest queued request fits within their minimum and cap
+(``rdtrk_min``, ``rdtrk_cap``). A request counts as early when its micro-op
+has not been dispatched at the time it reaches the head of its context's
+queue, not when it was queued, and an early request never takes the last 8
+trackers of its context's minimum. Requests of one context reach the ports
+in program order, and rename is in order within a context, so a dispatched
+request is never queued behind an early one of its own context.
+
+Run ``early_dispatched_deadlock`` (every context) and
+``early_dispatched_deadlock_two`` (two contexts) to check this. Each context
+runs three rounds of an index load, a gather at LMUL 8 and two LMUL 8
+unit-stride loads issued early, with read-tracker minimums of 8, caps that
+let one context take the whole shared pool, and memory latency between 40
+and 300 cycles. Every context must finish within 60,000 cycles.
+
+Throughput
+----------
+
+``rate_gather_strided`` measures the sorter input with 40-cycle memory and
+every ready high. It counts the cycles in which the sorter takes a group,
+from each access's first group to its last, and fails below 90%.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Groups
+     - Cycles
+     - Rate
+   * - ``vluxei64.v`` at LMUL 8, two lines per group
+     - 32
+     - 35
+     - 91%
+   * - ``vlse64.v`` at LMUL 8, stride 8
+     - 32
+     - 34
+     - 94%
 
 Running the models
 ------------------

@@ -162,10 +162,296 @@ package sph_tests_gather_pkg;
     endtask
   endclass
 
+  // Sorter input rate of a gather and a strided load with every ready high
+  class sph_test_rate_gather_strided extends sph_test_gather_base;
+    localparam int MinRatePct = 90;
+    longint unsigned cycle;
+    longint unsigned first[$];
+    longint unsigned last[$];
+    int groups[$];
+    int moq_seen[$];
+
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    virtual function void build();
+      longint unsigned base = ctx_base(0);
+      longint unsigned index_at = base;
+      longint unsigned table_at = base + TableOffset;
+      longint unsigned count = vlmax(64, 8);
+      model.mem_extended_legal = 1;
+      use_ctx(0, base, base + WinSize);
+      foreach (ports[p]) begin
+        ports[p].lat_min   = 40;
+        ports[p].lat_max   = 40;
+        ports[p].ready_pct = 100;
+        ports[p].valid_pct = 100;
+      end
+      foreach (cores[c]) begin
+        cores[c].gap_pct = 0;
+        cores[c].cmpl_ready_pct = 100;
+      end
+
+      // Each group of 16 indices falls in two lines, one on each port
+      for (longint unsigned i = 0; i < count; i++) begin
+        longint unsigned group = i / SorterWidth;
+        longint unsigned line = group * 2 * InterleaveBytes + $urandom_range(
+            1, 0
+        ) * InterleaveBytes;
+        preload_elem(index_at + 8 * i, 64, line + 8 * $urandom_range(7, 0));
+      end
+      preload_bytes(table_at, TableBytes);
+
+      add(0, rvv::vsetvli(5, 10, 64, 8), count);
+      add(0, rvv::vle(64, 8, 11), index_at);
+    endfunction
+
+    // Start each access once the one before has completed, so that the indices are in place
+    // and the two accesses never share the sorter
+    virtual task body();
+      longint unsigned base = ctx_base(0);
+      longint unsigned table_at = base + TableOffset;
+      fork
+        monitor();
+      join_none
+      start_cores();
+      wait_cores();
+      add(0, rvv::vluxei(64, 16, 11, 8), table_at);
+      add(0, rvv::vse(64, 16, 12), base + 64'h4_0000);
+      wait_cores();
+      add(0, rvv::vlse(64, 24, 11, 12), table_at + 64'h8000, 8);
+      add(0, rvv::vse(64, 24, 12), base + 64'h5_0000);
+      add_dump(0, base + WinSize - dump_bytes());
+      wait_cores();
+    endtask
+
+    // Count the groups that the sorter takes, one access per memory-order entry in a row
+    task monitor();
+      int moq;
+      forever begin
+        @(posedge vif.clk);
+        cycle = sph_tb_log::cycle;
+        if (sph_tb.u_dut.u_lsq.lsq_isc_valid_o && sph_tb.u_dut.u_lsq.isc_lsq_ready_i
+            && !sph_tb.u_dut.u_lsq.lsq_isc_o.store) begin
+          moq = int'(sph_tb.u_dut.u_lsq.lsq_isc_o.tag[MoqW-1:0]);
+          if (moq_seen.size() == 0 || moq_seen[$] != moq) begin
+            moq_seen.push_back(moq);
+            first.push_back(cycle);
+            last.push_back(cycle);
+            groups.push_back(0);
+          end
+          last[$] = cycle;
+          groups[$]++;
+        end
+      end
+    endtask
+
+    virtual task final_checks();
+      string names[2] = '{"vluxei64", "vlse64"};
+      if (groups.size() != 2) begin
+        sph_tb_log::fail($sformatf("%0d accesses seen at the sorter, expected 2", groups.size()));
+        return;
+      end
+      foreach (groups[a]) begin
+        longint unsigned span = last[a] - first[a] + 1;
+        int rate = int'(100 * groups[a] / span);
+        sph_tb_log::info(
+            $sformatf(
+            "%s: %0d groups in %0d cycles, sorter input rate %0d%%", names[a], groups[a], span, rate
+            ));
+        if (rate < MinRatePct)
+          sph_tb_log::fail(
+              $sformatf("%s sorter input rate %0d%% is below %0d%%", names[a], rate, MinRatePct));
+      end
+    endtask
+  endclass
+
+  // SpMV-like loops behind gathers on several contexts with the read trackers contended
+  class sph_test_early_dispatched_deadlock extends sph_test_gather_base;
+    localparam int Rounds = 3;
+    localparam longint unsigned CycleBound = 60000;
+    int contexts;
+    longint unsigned start_cycle;
+
+    function new(string name, virtual sph_tb_if vif, int contexts);
+      super.new(name, vif);
+      this.contexts = contexts;
+    endfunction
+
+    virtual function void build();
+      model.mem_extended_legal = 1;
+      for (int c = 0; c < contexts; c++) begin
+        longint unsigned base = ctx_base(c);
+        longint unsigned table_at = base + TableOffset;
+        use_ctx(c, base, base + WinSize);
+        preload_bytes(table_at, TableBytes);
+        add(c, rvv::vsetvli(5, 10, 64, 8), vlmax(64, 8));
+        for (int r = 0; r < Rounds; r++) begin
+          longint unsigned index_at = base + r * group_bytes(8);
+          longint unsigned values_at = base + 64'h4_0000 + r * group_bytes(8);
+          longint unsigned out = base + 64'h8_0000 + r * group_bytes(8);
+          preload_indices(index_at, 64, 64, vlmax(64, 8));
+          preload_fp(values_at, 64, vlmax(64, 8));
+          add(c, rvv::vle(64, 8, 11), index_at);
+          add(c, rvv::vluxei(64, 16, 11, 8), table_at);
+          add(c, rvv::vle(64, 24, 11), values_at);
+          add(c, rvv::vle(64, 0, 11), values_at);
+          add(c, rvv::vadd_vv(16, 16, 24));
+          add(c, rvv::vse(64, 16, 12), out);
+        end
+        add_dump(c, base + WinSize - dump_bytes());
+      end
+      watchdog.limit = 4 * CycleBound;
+      sph_tb_log::info($sformatf("%0d contexts, cycle bound %0d", contexts, CycleBound));
+    endfunction
+
+    // Take the smallest read-tracker minimum and the largest cap on every context
+    virtual task body();
+      for (int c = 0; c < contexts; c++) begin
+        apb.write(ctx_reg(c, 12'h020), {16'b0, 8'(NumRdTrk - NumCtx * 8), 8'd8});
+      end
+      start_cycle = sph_tb_log::cycle;
+      super.body();
+    endtask
+
+    virtual task final_checks();
+      longint unsigned cycles = sph_tb_log::cycle - start_cycle;
+      sph_tb_log::info($sformatf("all contexts finished in %0d cycles", cycles));
+      if (cycles > CycleBound)
+        sph_tb_log::fail($sformatf("%0d cycles exceed the bound of %0d", cycles, CycleBound));
+    endtask
+  endclass
+
+  // Whole-register loads ignore vl and vtype, and vstart still applies
+  class sph_test_whole_reg_loads extends sph_tb_test;
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    virtual function void build();
+      longint unsigned base = ctx_base(0);
+      longint unsigned src = base + 64'h1_0000;
+      model.mem_extended_legal = 1;
+      use_ctx(0, base, base + WinSize);
+      preload_bytes(src, 4 * group_bytes(8));
+
+      sph_tb_log::info("vl<n>re<eew>.v with vl 3 at SEW 64, then with vstart 5, then under vill");
+      add(0, rvv::vsetvli(5, 10, 64, 1), 3);
+      add(0, rvv::vlre(8, 64, 8, 11), src);
+      add(0, rvv::vlre(4, 32, 16, 11), src + group_bytes(8));
+      add(0, rvv::vlre(2, 64, 24, 11), src + group_bytes(8) + group_bytes(4));
+      add(0, rvv::csrw(CsrVstart, 14), 5);
+      add(0, rvv::vlre(1, 32, 30, 11), src + 2 * group_bytes(8));
+      add(0, rvv::vsetvl(5, 10, 13), 4, 64'h7f);
+      add(0, rvv::vlre(1, 64, 31, 11), src + 3 * group_bytes(8));
+      add_dump(0, base + WinSize - dump_bytes());
+    endfunction
+  endclass
+
+  // Masked gathers, strided and unit-stride loads at both SEWs
+  class sph_test_masked_loads extends sph_test_gather_base;
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    // Load a random mask into v0 and old values into the destination group
+    function void add_mask_and_old(longint unsigned mask_at, longint unsigned old_at);
+      preload_bytes(mask_at, group_bytes(1));
+      add(0, rvv::vsetvli(5, 10, 64, 1), vlmax(64, 1));
+      add(0, rvv::vle(64, 0, 11), mask_at);
+      add(0, rvv::vsetvli(5, 10, 64, 8), vlmax(64, 8));
+      add(0, rvv::vle(64, 16, 11), old_at);
+    endfunction
+
+    virtual function void build();
+      longint unsigned base = ctx_base(0);
+      longint unsigned table_at = base + TableOffset;
+      longint unsigned out = base + 64'h4_0000;
+      longint unsigned old_at = base + 64'h6_0000;
+      int sew_list[4] = '{64, 32, 32, 64};
+      model.mem_extended_legal = 1;
+      use_ctx(0, base, base + WinSize);
+      preload_bytes(table_at, TableBytes);
+      preload_fp(old_at, 64, vlmax(64, 8));
+
+      foreach (sew_list[f]) begin
+        int sew = sew_list[f];
+        int lmul = (f % 2 == 0) ? 8 : 1;
+        longint unsigned vl = vlmax(sew, lmul) - longint'($urandom_range(5, 0));
+        preload_indices(base + f * group_bytes(8), sew, sew, vlmax(sew, lmul));
+        sph_tb_log::info($sformatf("masked loads at SEW %0d LMUL %0d vl %0d", sew, lmul, vl));
+
+        add_mask_and_old(base + 64'h7_0000 + f * group_bytes(1), old_at);
+        add(0, rvv::vsetvli(5, 10, sew, lmul), vlmax(sew, lmul));
+        add(0, rvv::vle(sew, 8, 11), base + f * group_bytes(8));
+        add(0, rvv::vsetvli(5, 10, sew, lmul), vl);
+        add(0, rvv::vluxei(sew, 16, 11, 8, 1'b0), table_at);
+        add(0, rvv::vse(sew, 16, 12), out);
+        out += group_bytes(8);
+
+        add_mask_and_old(base + 64'h7_8000 + f * group_bytes(1), old_at);
+        add(0, rvv::vsetvli(5, 10, sew, lmul), vl);
+        add(0, rvv::vlse(sew, 16, 11, 12, 1'b0), table_at + 64'h100, 3 * sew / 8);
+        add(0, rvv::vse(sew, 16, 12), out);
+        out += group_bytes(8);
+
+        add_mask_and_old(base + 64'h7_c000 + f * group_bytes(1), old_at);
+        add(0, rvv::vsetvli(5, 10, sew, lmul), vl);
+        add(0, rvv::vle(sew, 16, 11, 1'b0), table_at + 64'h40);
+        add(0, rvv::vse(sew, 16, 12), out);
+        out += group_bytes(8);
+      end
+      add_dump(0, base + WinSize - dump_bytes());
+    endfunction
+  endclass
+
+  // Gathers and strided loads behind older stores, overlapping and apart
+  class sph_test_loads_after_stores extends sph_test_gather_base;
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    virtual function void build();
+      longint unsigned base = ctx_base(0);
+      longint unsigned table_at = base + TableOffset;
+      longint unsigned values_at = base + 64'h6_0000;
+      longint unsigned out = base + 64'h4_0000;
+      model.mem_extended_legal = 1;
+      use_ctx(0, base, base + WinSize);
+      preload_bytes(table_at, TableBytes);
+      preload_fp(values_at, 64, vlmax(64, 8));
+
+      // Indices of the first round fall in the part of the table that the store rewrites
+      preload_indices(base, 64, 64, vlmax(64, 8), group_bytes(8));
+      preload_indices(base + group_bytes(8), 64, 64, vlmax(64, 8));
+      add(0, rvv::vsetvli(5, 10, 64, 8), vlmax(64, 8));
+      add(0, rvv::vle(64, 8, 11), base);
+      add(0, rvv::vle(64, 24, 11), values_at);
+      for (int round = 0; round < 2; round++) begin
+        sph_tb_log::info($sformatf("round %0d: store, gather and strided load", round));
+        add(0, rvv::vse(64, 24, 11), round == 0 ? table_at : base + 64'h8_0000);
+        add(0, rvv::vluxei(64, 16, 11, 8), table_at);
+        add(0, rvv::vse(64, 16, 12), out);
+        add(0, rvv::vlse(64, 16, 11, 12), table_at + 64'h8, 24);
+        add(0, rvv::vse(64, 16, 12), out + group_bytes(8));
+        add(0, rvv::vle(64, 8, 11), base + group_bytes(8));
+        add(0, rvv::vadd_vv(24, 24, 24));
+        out += 2 * group_bytes(8);
+      end
+      add_dump(0, base + WinSize - dump_bytes());
+    endfunction
+  endclass
+
   // Test names
   function automatic sph_tb_test sph_tests_create(string name, virtual sph_tb_if vif);
     sph_test_gather_forms gather_forms;
     sph_test_gather_fault_resume gather_fault_resume;
+    sph_test_rate_gather_strided rate_gather_strided;
+    sph_test_early_dispatched_deadlock early_dispatched_deadlock;
+    sph_test_whole_reg_loads whole_reg_loads;
+    sph_test_masked_loads masked_loads;
+    sph_test_loads_after_stores loads_after_stores;
     case (name)
       "gather_forms": begin
         gather_forms = new(name, vif);
@@ -174,6 +460,30 @@ package sph_tests_gather_pkg;
       "gather_fault_resume": begin
         gather_fault_resume = new(name, vif);
         return gather_fault_resume;
+      end
+      "rate_gather_strided": begin
+        rate_gather_strided = new(name, vif);
+        return rate_gather_strided;
+      end
+      "early_dispatched_deadlock": begin
+        early_dispatched_deadlock = new(name, vif, NumCtx);
+        return early_dispatched_deadlock;
+      end
+      "early_dispatched_deadlock_two": begin
+        early_dispatched_deadlock = new(name, vif, 2);
+        return early_dispatched_deadlock;
+      end
+      "whole_reg_loads": begin
+        whole_reg_loads = new(name, vif);
+        return whole_reg_loads;
+      end
+      "masked_loads": begin
+        masked_loads = new(name, vif);
+        return masked_loads;
+      end
+      "loads_after_stores": begin
+        loads_after_stores = new(name, vif);
+        return loads_after_stores;
       end
       default: return null;
     endcase
