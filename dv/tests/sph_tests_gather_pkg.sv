@@ -443,6 +443,45 @@ package sph_tests_gather_pkg;
     endfunction
   endclass
 
+  // Fault-only-first loads with SLVERR mid-vector, which trims vl, and at element 0, which traps
+  class sph_test_fof_bus_error extends sph_tb_test;
+    longint unsigned first_line;
+
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    virtual function void build();
+      longint unsigned base = ctx_base(0);
+      longint unsigned src = base + 64'h1_0000;
+      longint unsigned count = vlmax(64, 8);
+      longint unsigned middle = count / 2 + longint'($urandom_range(7, 0));
+      model.mem_extended_legal = 1;
+      use_ctx(0, base, base + WinSize);
+      preload_fp(src, 64, 2 * count);
+      add_read_error((src + 8 * middle) & ~64'(LineBytes - 1), AxiRespSlverr);
+      first_line = src + 8 * count;
+      add_read_error(first_line, AxiRespSlverr);
+      sph_tb_log::info($sformatf("vle64ff: SLVERR at element %0d, then at element 0", middle));
+
+      // The element after the trimmed vl must see the new vl
+      add(0, rvv::vsetvli(5, 10, 64, 8), count);
+      add(0, rvv::vleff(64, 8, 11), src);
+      add(0, rvv::vse(64, 8, 12), base + 64'h4_0000);
+      add(0, rvv::vleff(64, 16, 11), first_line);
+      add(0, rvv::vse(64, 16, 12), base + 64'h5_0000);
+      add_dump(0, base + WinSize - dump_bytes());
+    endfunction
+
+    // Clear the error line of the element-0 fault and go on with the next instruction
+    virtual task on_trap(int ctx, int index, sph_ref_result_t res, inout int resume);
+      if (res.cause != CauseLoadAccess || res.vstart != 0)
+        sph_tb_log::fail($sformatf("unexpected trap of #%0d with cause %0d", index, res.cause));
+      remove_read_error(first_line);
+      resume = index + 1;
+    endtask
+  endclass
+
   // Test names
   function automatic sph_tb_test sph_tests_create(string name, virtual sph_tb_if vif);
     sph_test_gather_forms gather_forms;
@@ -452,6 +491,7 @@ package sph_tests_gather_pkg;
     sph_test_whole_reg_loads whole_reg_loads;
     sph_test_masked_loads masked_loads;
     sph_test_loads_after_stores loads_after_stores;
+    sph_test_fof_bus_error fof_bus_error;
     case (name)
       "gather_forms": begin
         gather_forms = new(name, vif);
@@ -484,6 +524,10 @@ package sph_tests_gather_pkg;
       "loads_after_stores": begin
         loads_after_stores = new(name, vif);
         return loads_after_stores;
+      end
+      "fof_bus_error": begin
+        fof_bus_error = new(name, vif);
+        return fof_bus_error;
       end
       default: return null;
     endcase
