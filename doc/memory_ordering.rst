@@ -117,8 +117,9 @@ Throughput
 ----------
 
 ``rate_gather_strided`` measures the sorter input with 40-cycle memory and
-every ready high. It counts the cycles in which the sorter takes a group,
-from each access's first group to its last, and fails below 90%.
+every ready high. Each access starts after the one before has completed. The
+test counts the cycles in which the sorter takes a group, from each access's
+first group to its last, and fails below 90%.
 
 .. list-table::
    :header-rows: 1
@@ -127,14 +128,22 @@ from each access's first group to its last, and fails below 90%.
      - Groups
      - Cycles
      - Rate
-   * - ``vluxei64.v`` at LMUL 8, two lines per group
+   * - ``vluxei64.v`` at LMUL 8, two lines per group (large build)
      - 32
-     - 35
-     - 91%
-   * - ``vlse64.v`` at LMUL 8, stride 8
      - 32
-     - 34
-     - 94%
+     - 100%
+   * - ``vlse64.v`` at LMUL 8, stride 8 (large build)
+     - 32
+     - 32
+     - 100%
+   * - ``vluxei64.v``, groups of 4 (small build)
+     - 32
+     - 32
+     - 100%
+   * - ``vlse64.v`` (small build)
+     - 8
+     - 8
+     - 100%
 
 Running the models
 ------------------
