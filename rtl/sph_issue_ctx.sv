@@ -338,12 +338,40 @@ module sph_issue_ctx
         crack_d.body_start = '0;
         crack_d.body_end = '0;
       end
-      KindMvXs: begin
+      KindScalar: begin
         crack_d.to_xlu = 1'b1;
         crack_d.wait_xlu = 1'b1;
         crack_d.vs2 = head.vs2;
         crack_d.body_start = '0;
         crack_d.body_end = reg_elem_t'(1);
+      end
+      // Compares and reductions rename their one destination at the last
+      // micro-op, after every earlier micro-op has read its sources
+      KindCompare: begin
+        crack_d.to_rs = 1'b1;
+        crack_d.to_xlu = 1'b1;
+        crack_d.wait_lg = 1'b1;
+        crack_d.wait_xlu = uop_last;
+        crack_d.vd_valid = uop_last;
+        crack_d.vd = head.vd;
+        crack_d.old_valid = head.masked || partial;
+        crack_d.vs3_valid = head.masked || partial;
+      end
+      KindReduce: begin
+        crack_d.to_xlu = 1'b1;
+        crack_d.wait_xlu = 1'b1;
+        crack_d.vd_valid = uop_last;
+        crack_d.vd = head.vd;
+        crack_d.vs1 = head.vs1;
+      end
+      KindMaskLogic: begin
+        crack_d.to_rs = 1'b1;
+        crack_d.wait_lg = 1'b1;
+        crack_d.vd_valid = 1'b1;
+        crack_d.old_valid = 1'b1;
+        crack_d.vs3_valid = 1'b1;
+        crack_d.body_start = '0;
+        crack_d.body_end = reg_elem_t'(reg_elems);
       end
       default: begin
         crack_d.body_start = '0;

@@ -97,6 +97,43 @@ module sph_issue_decode
   localparam logic [5:0] F6Fmsac = 6'b101110;
   localparam logic [5:0] F6Fnmsac = 6'b101111;
 
+  // funct6 values, compares, mask logic and reductions
+  localparam logic [5:0] F6Mseq = 6'b011000;
+  localparam logic [5:0] F6Msne = 6'b011001;
+  localparam logic [5:0] F6Msltu = 6'b011010;
+  localparam logic [5:0] F6Mslt = 6'b011011;
+  localparam logic [5:0] F6Msleu = 6'b011100;
+  localparam logic [5:0] F6Msle = 6'b011101;
+  localparam logic [5:0] F6Msgtu = 6'b011110;
+  localparam logic [5:0] F6Msgt = 6'b011111;
+  localparam logic [5:0] F6Mfeq = 6'b011000;
+  localparam logic [5:0] F6Mfle = 6'b011001;
+  localparam logic [5:0] F6Mflt = 6'b011011;
+  localparam logic [5:0] F6Mfne = 6'b011100;
+  localparam logic [5:0] F6Mfgt = 6'b011101;
+  localparam logic [5:0] F6Mfge = 6'b011111;
+  localparam logic [5:0] F6Mandn = 6'b011000;
+  localparam logic [5:0] F6Mand = 6'b011001;
+  localparam logic [5:0] F6Mor = 6'b011010;
+  localparam logic [5:0] F6Mxor = 6'b011011;
+  localparam logic [5:0] F6Morn = 6'b011100;
+  localparam logic [5:0] F6Mnand = 6'b011101;
+  localparam logic [5:0] F6Mnor = 6'b011110;
+  localparam logic [5:0] F6Mxnor = 6'b011111;
+  localparam logic [5:0] F6Redsum = 6'b000000;
+  localparam logic [5:0] F6Redand = 6'b000001;
+  localparam logic [5:0] F6Redor = 6'b000010;
+  localparam logic [5:0] F6Redxor = 6'b000011;
+  localparam logic [5:0] F6Redminu = 6'b000100;
+  localparam logic [5:0] F6Redmin = 6'b000101;
+  localparam logic [5:0] F6Redmaxu = 6'b000110;
+  localparam logic [5:0] F6Redmax = 6'b000111;
+  localparam logic [5:0] F6Fredusum = 6'b000001;
+  localparam logic [5:0] F6Fredosum = 6'b000011;
+  localparam logic [5:0] F6Fredmin = 6'b000101;
+  localparam logic [5:0] F6Fredmax = 6'b000111;
+  localparam logic [5:0] F6Mvnr = 6'b100111;
+
   // vs1 field of the unary encodings
   localparam logic [4:0] Vs1Id = 5'b10001;
   localparam logic [4:0] Vs1FcvtXuF = 5'b00000;
@@ -106,6 +143,8 @@ module sph_issue_decode
   localparam logic [4:0] Vs1FcvtRtzXuF = 5'b00110;
   localparam logic [4:0] Vs1FcvtRtzXF = 5'b00111;
   localparam logic [4:0] Vs1Fclass = 5'b10000;
+  localparam logic [4:0] Vs1Cpop = 5'b10000;
+  localparam logic [4:0] Vs1First = 5'b10001;
 
   // Vector CSR numbers
   localparam logic [11:0] CsrVstart = 12'h008;
@@ -388,12 +427,196 @@ module sph_issue_decode
     endcase
   end
 
-  // vmv.x.s
-  logic mvxs_hit;
-  logic mvxs_legal;
+  // Scalar results: vmv.x.s, vfmv.f.s, vcpop.m and vfirst.m
+  logic scalar_hit;
+  op_e  scalar_op;
+  logic scalar_legal;
 
-  assign mvxs_hit   = (funct3 == Opmvv) && (funct6 == F6Wxunary0) && (field_vs1 == '0);
-  assign mvxs_legal = mvxs_hit && vm && !vill_i;
+  always_comb begin
+    scalar_hit = 1'b0;
+    scalar_op  = OpMvXs;
+    if ((funct3 == Opmvv) && (funct6 == F6Wxunary0)) begin
+      unique case (field_vs1)
+        '0: scalar_hit = vm;
+        Vs1Cpop: begin
+          scalar_hit = (vstart_i == '0);
+          scalar_op  = OpCpop;
+        end
+        Vs1First: begin
+          scalar_hit = (vstart_i == '0);
+          scalar_op  = OpFirst;
+        end
+        default: ;
+      endcase
+    end else if ((funct3 == Opfvv) && (funct6 == F6Wxunary0) && (field_vs1 == '0)) begin
+      scalar_hit = vm && (issue_i.frm <= 3'd4);
+      scalar_op  = OpFmvFs;
+    end
+  end
+
+  assign scalar_legal = scalar_hit && !vill_i;
+
+  // Compares, packed into one mask register by the cross-lane unit
+  logic cmp_hit;
+  op_e  cmp_op;
+  fu_e  cmp_fu;
+  logic cmp_legal;
+
+  always_comb begin
+    cmp_hit = 1'b1;
+    cmp_op  = OpMseq;
+    cmp_fu  = FuAlu;
+    unique case (funct3)
+      Opivv, Opivx, Opivi: begin
+        unique case (funct6)
+          F6Mseq:  cmp_op = OpMseq;
+          F6Msne:  cmp_op = OpMsne;
+          F6Msltu: begin
+            cmp_op  = OpMsltu;
+            cmp_hit = (funct3 != Opivi);
+          end
+          F6Mslt: begin
+            cmp_op  = OpMslt;
+            cmp_hit = (funct3 != Opivi);
+          end
+          F6Msleu: cmp_op = OpMsleu;
+          F6Msle:  cmp_op = OpMsle;
+          F6Msgtu: begin
+            cmp_op  = OpMsgtu;
+            cmp_hit = (funct3 != Opivv);
+          end
+          F6Msgt: begin
+            cmp_op  = OpMsgt;
+            cmp_hit = (funct3 != Opivv);
+          end
+          default: cmp_hit = 1'b0;
+        endcase
+      end
+      Opfvv, Opfvf: begin
+        cmp_fu = FuFmisc;
+        unique case (funct6)
+          F6Mfeq:  cmp_op = OpMfeq;
+          F6Mfle:  cmp_op = OpMfle;
+          F6Mflt:  cmp_op = OpMflt;
+          F6Mfne:  cmp_op = OpMfne;
+          F6Mfgt: begin
+            cmp_op  = OpMfgt;
+            cmp_hit = (funct3 == Opfvf);
+          end
+          F6Mfge: begin
+            cmp_op  = OpMfge;
+            cmp_hit = (funct3 == Opfvf);
+          end
+          default: cmp_hit = 1'b0;
+        endcase
+      end
+      default: cmp_hit = 1'b0;
+    endcase
+  end
+
+  // The destination is one register and may overlap any source or v0
+  assign cmp_legal = cmp_hit && !vill_i && aligned(
+      field_vs2, lmul_log
+  ) && (!arith_vv || aligned(
+      field_vs1, lmul_log
+  )) && !((cmp_fu == FuFmisc) && (issue_i.frm > 3'd4));
+
+  // Reductions, with vs1 and vd single registers
+  logic red_hit;
+  op_e  red_op;
+  logic red_fp;
+  logic red_legal;
+
+  always_comb begin
+    red_hit = 1'b0;
+    red_op  = OpRedsum;
+    red_fp  = 1'b0;
+    if (funct3 == Opmvv) begin
+      red_hit = 1'b1;
+      unique case (funct6)
+        F6Redsum:  red_op = OpRedsum;
+        F6Redand:  red_op = OpRedand;
+        F6Redor:   red_op = OpRedor;
+        F6Redxor:  red_op = OpRedxor;
+        F6Redminu: red_op = OpRedminu;
+        F6Redmin:  red_op = OpRedmin;
+        F6Redmaxu: red_op = OpRedmaxu;
+        F6Redmax:  red_op = OpRedmax;
+        default:   red_hit = 1'b0;
+      endcase
+    end else if (funct3 == Opfvv) begin
+      red_hit = 1'b1;
+      red_fp  = 1'b1;
+      unique case (funct6)
+        F6Fredusum: red_op = OpFredusum;
+        F6Fredosum: red_op = OpFredosum;
+        F6Fredmin: red_op = OpFredmin;
+        F6Fredmax: red_op = OpFredmax;
+        default: red_hit = 1'b0;
+      endcase
+    end
+  end
+
+  // Reductions start at element 0 only
+  assign red_legal = red_hit && !vill_i && aligned(
+      field_vs2, lmul_log
+  ) && (vstart_i == '0) && !(red_fp && (issue_i.frm > 3'd4));
+
+  // Mask-register logic on one register, body in bits
+  logic mlog_hit;
+  op_e  mlog_op;
+  logic mlog_legal;
+
+  always_comb begin
+    mlog_hit = (funct3 == Opmvv) && vm;
+    mlog_op  = OpMaskAnd;
+    unique case (funct6)
+      F6Mandn: mlog_op = OpMaskAndn;
+      F6Mand:  mlog_op = OpMaskAnd;
+      F6Mor:   mlog_op = OpMaskOr;
+      F6Mxor:  mlog_op = OpMaskXor;
+      F6Morn:  mlog_op = OpMaskOrn;
+      F6Mnand: mlog_op = OpMaskNand;
+      F6Mnor:  mlog_op = OpMaskNor;
+      F6Mxnor: mlog_op = OpMaskXnor;
+      default: mlog_hit = 1'b0;
+    endcase
+  end
+
+  assign mlog_legal = mlog_hit && !vill_i;
+
+  // Scalar into element 0: vmv.s.x and vfmv.s.f
+  logic mvsx_hit;
+  logic mvsx_fp;
+  logic mvsx_legal;
+
+  assign mvsx_fp = (funct3 == Opfvf);
+  assign mvsx_hit = ((funct3 == Opmvx) || (funct3 == Opfvf)) && (funct6 == F6Wxunary0) && vm &&
+      (field_vs2 == '0);
+  assign mvsx_legal = mvsx_hit && !vill_i && !(mvsx_fp && (issue_i.frm > 3'd4));
+
+  // Whole-register moves, n registers with n from the immediate
+  logic mvnr_hit;
+  logic [1:0] mvnr_log;
+  logic mvnr_legal;
+
+  always_comb begin
+    mvnr_hit = (funct3 == Opivi) && (funct6 == F6Mvnr) && vm;
+    mvnr_log = '0;
+    unique case (field_vs1)
+      5'd0: mvnr_log = 2'd0;
+      5'd1: mvnr_log = 2'd1;
+      5'd3: mvnr_log = 2'd2;
+      5'd7: mvnr_log = 2'd3;
+      default: mvnr_hit = 1'b0;
+    endcase
+  end
+
+  assign mvnr_legal = mvnr_hit && !vill_i && aligned(
+      field_vd, mvnr_log
+  ) && aligned(
+      field_vs2, mvnr_log
+  );
 
   // vsetvli, vsetivli and vsetvl
   logic cfg_hit;
@@ -558,15 +781,38 @@ module sph_issue_decode
 
   assign vl_last_unused = ^vl_last;
 
+  // Lengths of the forms that do not follow vl
+  vl_t mvsx_vl;
+  vl_t mvnr_vl;
+  logic mvsx_empty;
+  logic mvnr_empty;
+  logic [2:0] mvnr_last;
+
+  assign mvsx_vl = (vl_i != '0) ? vl_t'(1) : '0;
+  assign mvnr_vl = (sew64 ? vl_t'(MaxElemsPerReg / 2) : vl_t'(MaxElemsPerReg)) << mvnr_log;
+  assign mvsx_empty = (vstart_i >= mvsx_vl);
+  assign mvnr_empty = (vstart_i >= mvnr_vl);
+  assign mvnr_last = 3'((4'd1 << mvnr_log) - 4'd1);
+
   // Build the queue entry
   logic is_v;
   logic arith_sel;
-  logic mvxs_sel;
+  logic scalar_sel;
+  logic cmp_sel;
+  logic red_sel;
+  logic mlog_sel;
+  logic mvsx_sel;
+  logic mvnr_sel;
   logic cfg_sel;
 
   assign is_v = (opcode == OpcodeV);
   assign arith_sel = is_v && arith_legal;
-  assign mvxs_sel = is_v && mvxs_legal;
+  assign scalar_sel = is_v && scalar_legal;
+  assign cmp_sel = is_v && cmp_legal;
+  assign red_sel = is_v && red_legal;
+  assign mlog_sel = is_v && mlog_legal;
+  assign mvsx_sel = is_v && mvsx_legal;
+  assign mvnr_sel = is_v && mvnr_legal;
   assign cfg_sel = is_v && cfg_hit;
 
   always_comb begin
@@ -592,11 +838,60 @@ module sph_issue_decode
       entry_o.vs2_valid = arith_read_vs2;
       entry_o.accumulate = arith_accumulate;
       entry_o.scalar = arith_scalar;
-    end else if (mvxs_sel) begin
-      entry_o.kind = KindMvXs;
-      entry_o.op = OpMvXs;
+    end else if (scalar_sel) begin
+      entry_o.kind = KindScalar;
+      entry_o.op = scalar_op;
       entry_o.fu = FuXlu;
+      entry_o.masked = !vm;
       entry_o.vs2_valid = 1'b1;
+      entry_o.scalar = XlenW'(vl_i);
+
+      // An empty vcpop.m or vfirst.m answers at decode
+      if ((vl_i == '0) && ((scalar_op == OpCpop) || (scalar_op == OpFirst))) begin
+        entry_o.kind = KindSingle;
+        entry_o.has_scalar = 1'b1;
+        entry_o.scalar = (scalar_op == OpFirst) ? '1 : '0;
+      end
+    end else if (cmp_sel) begin
+      entry_o.kind = body_empty ? KindSingle : KindCompare;
+      entry_o.op = cmp_op;
+      entry_o.fu = cmp_fu;
+      entry_o.masked = !vm;
+      entry_o.vs1_valid = arith_vv;
+      entry_o.vs2_valid = 1'b1;
+      entry_o.scalar = arith_scalar;
+    end else if (red_sel) begin
+      entry_o.kind = body_empty ? KindSingle : KindReduce;
+      entry_o.op = red_op;
+      entry_o.fu = FuXlu;
+      entry_o.masked = !vm;
+      entry_o.vs1_valid = 1'b1;
+      entry_o.vs2_valid = 1'b1;
+    end else if (mlog_sel) begin
+      entry_o.kind = body_empty ? KindSingle : KindMaskLogic;
+      entry_o.op = mlog_op;
+      entry_o.fu = FuAlu;
+      entry_o.vs1_valid = 1'b1;
+      entry_o.vs2_valid = 1'b1;
+      entry_o.scalar = XlenW'({vstart_i, vl_i});
+      entry_o.uop_first = '0;
+      entry_o.uop_last = '0;
+    end else if (mvsx_sel) begin
+      entry_o.kind = mvsx_empty ? KindSingle : KindArith;
+      entry_o.op = OpMv;
+      entry_o.fu = FuAlu;
+      entry_o.scalar = arith_scalar;
+      entry_o.vl = mvsx_vl;
+      entry_o.uop_first = '0;
+      entry_o.uop_last = '0;
+    end else if (mvnr_sel) begin
+      entry_o.kind = mvnr_empty ? KindSingle : KindArith;
+      entry_o.op = OpMv;
+      entry_o.fu = FuAlu;
+      entry_o.vs1_valid = 1'b1;
+      entry_o.vs1 = field_vs2;
+      entry_o.vl = mvnr_vl;
+      entry_o.uop_last = mvnr_last;
     end else if (mem_legal) begin
       entry_o.kind = body_empty ? KindSingle : (mem_store ? KindStore : KindLoad);
       entry_o.op   = mem_store ? OpStore : OpLoad;
@@ -619,7 +914,7 @@ module sph_issue_decode
       entry_o.op   = OpIllegal;
       entry_o.trap = 1'b1;
     end
-    if (!(entry_o.kind inside {KindArith, KindLoad, KindStore})) begin
+    if (!(entry_o.kind inside {KindArith, KindLoad, KindStore, KindCompare, KindReduce})) begin
       entry_o.uop_first = '0;
       entry_o.uop_last  = '0;
     end
@@ -652,8 +947,8 @@ module sph_issue_decode
   assign vset_vtype_o = cfg_vtype;
   assign vset_vill_o = cfg_vill;
   assign vset_vl_o = cfg_vl;
-  assign vstart_we_o = arith_sel || mvxs_sel || mem_legal || cfg_sel || (csr_legal && csr_write &&
-                                                                         (csr_num == CsrVstart));
+  assign vstart_we_o = arith_sel || scalar_sel || cmp_sel || red_sel || mlog_sel || mvsx_sel ||
+      mvnr_sel || mem_legal || cfg_sel || (csr_legal && csr_write && (csr_num == CsrVstart));
   assign vstart_o = csr_legal ? csr_vstart : '0;
 
 endmodule

@@ -4,13 +4,16 @@ package sph_issue_pkg;
   import sph_pkg::*;
 
   // Instruction classes after decode
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     KindSingle,
     KindArith,
     KindLoad,
     KindStore,
     KindFence,
-    KindMvXs
+    KindScalar,
+    KindCompare,
+    KindReduce,
+    KindMaskLogic
   } kind_e;
 
   // log2 of the elements in one register at EEW 32

@@ -72,7 +72,10 @@ module sph_lane_group
     rob_idx_t rob;
     row_t row;
     logic last;
+    logic [2:0] uop_idx;
     preg_t vd;
+    logic cmp;
+    lg_halves_t active;
   } wb_step_t;
 
   function automatic bank_t bank_of(logic preg_odd, row_t row);
@@ -362,6 +365,8 @@ module sph_lane_group
       .uop_idx_i(x_q.uop_idx),
       .op1_i    (x_op1_q),
       .vs2_i    (x_vs2_q),
+      .vs3_i    (x_vs3_q),
+      .scalar_i (x_q.scalar),
       .result_o (alu_result)
   );
 
@@ -542,7 +547,11 @@ module sph_lane_group
     wb.rob = step.rob;
     wb.row = step.row;
     wb.last = step.last;
+    wb.uop_idx = step.uop_idx;
     wb.vd = step.vd;
+    wb.cmp = step.op inside {OpMseq, OpMsne, OpMsltu, OpMslt, OpMsleu, OpMsle, OpMsgtu, OpMsgt,
+                             OpMfeq, OpMfne, OpMflt, OpMfle, OpMfgt, OpMfge};
+    wb.active = step.active;
     return wb;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -973,7 +982,7 @@ module sph_lane_group
       vrf_wr_en[b]   = '0;
       vrf_wr_addr[b] = addr_of(wb_q.vd);
       vrf_wr_data[b] = wb_data_q;
-      if (wb_live && (wb_bank == bank_t'(b))) begin
+      if (wb_live && !wb_q.cmp && (wb_bank == bank_t'(b))) begin
         vrf_wr_en[b] = '1;
       end else if (e1_live && (e1_bank == bank_t'(b))) begin
         vrf_wr_en[b]   = e1_lanes;
@@ -992,7 +1001,7 @@ module sph_lane_group
   row_evt_t [1:0] evt;
 
   always_comb begin
-    evt[0].valid = wb_live;
+    evt[0].valid = wb_live && !wb_q.cmp;
     evt[0].preg  = wb_q.vd;
     evt[0].row   = wb_q.row;
     evt[1].valid = 1'b0;
@@ -1019,14 +1028,25 @@ module sph_lane_group
 
   // Gate readies by the reset itself, so no port accepts a transfer in reset
   // and every port can accept one in the first cycle after it
-  assign lg_rs_op_ready_o = rst_ni && op_ready;
+  assign lg_rs_op_ready_o   = rst_ni && op_ready;
   assign lg_rs_xfer_ready_o = rst_ni && xf_ready;
-  assign lg_lsq_wr_ready_o = rst_ni && lsq_wr_ready;
-  assign lg_xlu_wr_ready_o = rst_ni && xlu_wr_ready;
-  assign lg_xlu_rd_ready_o = rst_ni && xr_ready;
+  assign lg_lsq_wr_ready_o  = rst_ni && lsq_wr_ready;
+  assign lg_xlu_wr_ready_o  = rst_ni && xlu_wr_ready;
+  assign lg_xlu_rd_ready_o  = rst_ni && xr_ready;
 
-  // Compares are not produced yet
-  assign lg_xlu_cmp_o = '0;
+  // Send compare bits to the cross-lane unit instead of the VRF
+  always_comb begin
+    lg_xlu_cmp_o.valid = wb_live && wb_q.cmp;
+    lg_xlu_cmp_o.ctx = wb_q.ctx;
+    lg_xlu_cmp_o.epoch = wb_q.epoch;
+    lg_xlu_cmp_o.rob = wb_q.rob;
+    lg_xlu_cmp_o.uop_idx = wb_q.uop_idx;
+    lg_xlu_cmp_o.row = wb_q.row;
+    lg_xlu_cmp_o.active = wb_q.active;
+    for (int h = 0; h < LgHalves; h++) begin
+      lg_xlu_cmp_o.bits[h] = wb_data_q[h*HalfW];
+    end
+  end
 
   logic unused_inputs;
 

@@ -10,6 +10,8 @@ module sph_lg_alu
     input  logic         [2:0] uop_idx_i,
     input  lg_row_data_t       op1_i,
     input  lg_row_data_t       vs2_i,
+    input  lg_row_data_t       vs3_i,
+    input  xlen_t              scalar_i,
     output lg_row_data_t       result_o
 );
 
@@ -20,13 +22,31 @@ module sph_lg_alu
 
   logic signed_compare;
   logic take_vs2_when_ge;
+  vl_t  mask_vstart;
+  vl_t  mask_vl;
 
-  assign signed_compare   = (op_i == OpMin) || (op_i == OpMax);
+  assign signed_compare = (op_i == OpMin) || (op_i == OpMax) || (op_i == OpMslt) ||
+      (op_i == OpMsle) || (op_i == OpMsgt);
   assign take_vs2_when_ge = (op_i == OpMaxu) || (op_i == OpMax);
+
+  // Mask-register logic carries its bit body in the scalar
+  assign mask_vl = scalar_i[VlW-1:0];
+  assign mask_vstart = scalar_i[2*VlW-1:VlW];
+
+  logic unused_scalar;
+
+  assign unused_scalar = ^scalar_i[XlenW-1:2*VlW];
 
   for (genvar l = 0; l < LanesPerLg; l++) begin : g_lane
     logic [WordW-1:0] op1;
     logic [WordW-1:0] vs2;
+    logic [WordW-1:0] vs3;
+    logic [1:0] equal;
+    logic [1:0] compare;
+    logic [WordW-1:0] compare_word;
+    logic [WordW-1:0] mask_logic;
+    logic [WordW-1:0] mask_body;
+    logic [WordW-1:0] mask_word;
     logic [WordW-1:0] sign_flip;
     logic [WordW-1:0] lhs;
     logic [WordW-1:0] rhs;
@@ -44,6 +64,7 @@ module sph_lg_alu
 
     assign op1  = op1_i[l*WordW+:WordW];
     assign vs2  = vs2_i[l*WordW+:WordW];
+    assign vs3  = vs3_i[l*WordW+:WordW];
     assign lane = LaneW'(l);
 
     // Bias signed compares so that an unsigned carry orders them
@@ -70,7 +91,7 @@ module sph_lg_alu
           rhs = ~vs2;
           carry_in = 1'b1;
         end
-        OpMinu, OpMin, OpMaxu, OpMax: begin
+        OpMinu, OpMin, OpMaxu, OpMax, OpMsltu, OpMslt, OpMsleu, OpMsle, OpMsgtu, OpMsgt: begin
           lhs = vs2 ^ sign_flip;
           rhs = ~(op1 ^ sign_flip);
           carry_in = 1'b1;
@@ -94,6 +115,54 @@ module sph_lg_alu
       assign min_max[k*HalfW+:HalfW] = (vs2_ge[k] == take_vs2_when_ge) ?
           vs2[k*HalfW+:HalfW] : op1[k*HalfW+:HalfW];
     end
+
+    // Compare each element, one result bit in bit 0 of the element
+    assign equal[0] = sew64_i ? (vs2 == op1) : (vs2[HalfW-1:0] == op1[HalfW-1:0]);
+    assign equal[1] = sew64_i ? equal[0] : (vs2[WordW-1:HalfW] == op1[WordW-1:HalfW]);
+
+    for (genvar k = 0; k < 2; k++) begin : g_compare
+      always_comb begin
+        case (op_i)
+          OpMseq: compare[k] = equal[k];
+          OpMsne: compare[k] = !equal[k];
+          OpMsltu, OpMslt: compare[k] = !vs2_ge[k];
+          OpMsleu, OpMsle: compare[k] = !vs2_ge[k] || equal[k];
+          default: compare[k] = vs2_ge[k] && !equal[k];
+        endcase
+      end
+    end
+
+    always_comb begin
+      compare_word = '0;
+      compare_word[0] = compare[0];
+      compare_word[HalfW] = !sew64_i && compare[1];
+    end
+
+    // Combine mask registers bit by bit inside the body
+    always_comb begin
+      case (op_i)
+        OpMaskAnd: mask_logic = vs2 & op1;
+        OpMaskNand: mask_logic = ~(vs2 & op1);
+        OpMaskAndn: mask_logic = vs2 & ~op1;
+        OpMaskXor: mask_logic = vs2 ^ op1;
+        OpMaskOr: mask_logic = vs2 | op1;
+        OpMaskNor: mask_logic = ~(vs2 | op1);
+        OpMaskOrn: mask_logic = vs2 | ~op1;
+        default: mask_logic = ~(vs2 ^ op1);
+      endcase
+    end
+
+    sph_lg_alu_body #(
+        .BitBase(l * WordW)
+    ) u_body (
+        .lg_id_i (lg_id_i),
+        .row_i   (row_i),
+        .vstart_i(mask_vstart),
+        .vl_i    (mask_vl),
+        .body_o  (mask_body)
+    );
+
+    assign mask_word = (mask_logic & mask_body) | (vs3 & ~mask_body);
 
     // Shift by the low bits of each element of op1
     always_comb begin
@@ -142,6 +211,10 @@ module sph_lg_alu
         OpMv: result_o[l*WordW+:WordW] = op1;
         OpId: result_o[l*WordW+:WordW] = index;
         OpCopy: result_o[l*WordW+:WordW] = vs2;
+        OpMseq, OpMsne, OpMsltu, OpMslt, OpMsleu, OpMsle, OpMsgtu, OpMsgt:
+        result_o[l*WordW+:WordW] = compare_word;
+        OpMaskAnd, OpMaskNand, OpMaskAndn, OpMaskXor, OpMaskOr, OpMaskNor, OpMaskOrn, OpMaskXnor:
+        result_o[l*WordW+:WordW] = mask_word;
         default: result_o[l*WordW+:WordW] = '0;
       endcase
     end

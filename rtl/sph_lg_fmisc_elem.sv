@@ -143,6 +143,20 @@ module sph_lg_fmisc_elem
     end
   end
 
+  // Compare vs2 with op1, where +0 equals -0 and a NaN is unordered
+  logic both_zero;
+  logic unordered;
+  logic cmp_equal;
+  logic cmp_less;
+  logic cmp_signaling;
+
+  assign both_zero = (vs2_i[MagW-1:0] == '0) && (op1_i[MagW-1:0] == '0);
+  assign unordered = a_nan || b_nan;
+  assign cmp_equal = !unordered && ((vs2_i == op1_i) || both_zero);
+  assign cmp_less = !unordered && a_less && !cmp_equal;
+  assign cmp_signaling = (op_i == OpMflt) || (op_i == OpMfle) || (op_i == OpMfgt) ||
+      (op_i == OpMfge);
+
   // Build the class mask of vs2
   logic a_inf;
   logic a_zero;
@@ -187,6 +201,17 @@ module sph_lg_fmisc_elem
       OpFsgnjn: direct_s1.value = {!b_sign, vs2_i[MagW-1:0]};
       OpFsgnjx: direct_s1.value = {a_sign ^ b_sign, vs2_i[MagW-1:0]};
       OpFclass: direct_s1.value = Width'(class_mask);
+      OpMfeq, OpMfne, OpMflt, OpMfle, OpMfgt, OpMfge: begin
+        case (op_i)
+          OpMfeq:  direct_s1.value = Width'(cmp_equal);
+          OpMfne:  direct_s1.value = Width'(!cmp_equal);
+          OpMflt:  direct_s1.value = Width'(cmp_less);
+          OpMfle:  direct_s1.value = Width'(cmp_less || cmp_equal);
+          OpMfgt:  direct_s1.value = Width'(!unordered && !cmp_less && !cmp_equal);
+          default: direct_s1.value = Width'(!unordered && !cmp_less);
+        endcase
+        direct_s1.invalid = cmp_signaling ? unordered : (a_snan || b_snan);
+      end
       default:  direct_s1.value = vs2_i;
     endcase
   end

@@ -420,8 +420,9 @@ package sph_pkg;
     ctx_t ctx;
     epoch_t epoch;
     rob_idx_t rob;
-    preg_t vd;
+    logic [2:0] uop_idx;
     row_t row;
+    lg_halves_t active;
     lg_halves_t bits;
   } cmp_bits_t;
 

@@ -20,10 +20,15 @@ rtl/sph_lg_fmisc_to_fp.sv
 rtl/sph_lg_fmisc_elem.sv
 rtl/sph_lg_fmisc.sv
 rtl/sph_lg_mul.sv
+rtl/sph_lg_alu_body.sv
 rtl/sph_lg_alu.sv
 rtl/sph_lg_vrf.sv
 rtl/sph_lg_scoreboard.sv
 rtl/sph_lane_group.sv
+rtl/sph_xlu_reduce.sv
+rtl/sph_xlu_fred.sv
+rtl/sph_xlu_scalar.sv
+rtl/sph_xlu_cmp.sv
 rtl/sph_xlu.sv
 rtl/sph_isc_layer.sv
 rtl/sph_isc.sv

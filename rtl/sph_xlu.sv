@@ -33,160 +33,360 @@ module sph_xlu
   localparam int JobDepth = 8;
   localparam int JobPtrW = $clog2(JobDepth);
   localparam int JobCountW = $clog2(JobDepth + 1);
-  localparam int TagDepth = 8;
+  localparam int TagDepth = 4;
   localparam int TagPtrW = $clog2(TagDepth);
   localparam int TagCountW = $clog2(TagDepth + 1);
+  localparam int WqDepth = TagDepth;
+  localparam int WqPtrW = $clog2(WqDepth);
+  localparam int WqCountW = $clog2(WqDepth + 1);
+  localparam int NumSteps = 13;
+  localparam int StepW = $clog2(NumSteps);
+  localparam int HalfW = 32;
+  localparam int Elems64 = MaxElemsPerReg / 2;
 
-  // Mask bits come in chunks of one SEW 64 register, always inside one slice
-  localparam int ChunkW = Vlen / 64;
-  localparam int ChunksPerRow = RowW / ChunkW;
-  localparam int ChunksPerLg = LgRowW / ChunkW;
-  localparam int ChunkRowW = $clog2(ChunksPerRow);
-  localparam int ChunkIdxW = $clog2(ChunksPerLg);
-  localparam int ResultW = (MaxElemsPerReg > XlenW) ? MaxElemsPerReg : XlenW;
-  localparam row_t JobRow = '0;
+  // Steps of a job, taken in this order and skipped when not needed
+  localparam int StepMask = 0;
+  localparam int StepInit = 1;
+  localparam int StepSrc = 2;
+  localparam int StepDrain = 6;
+  localparam int StepOld = 7;
+  localparam int StepDest = 11;
+  localparam int StepFinish = 12;
 
-  typedef enum logic {
-    JobMask,
-    JobReport
+  typedef enum logic [1:0] {
+    JobMaskDist,
+    JobScalar,
+    JobCompare,
+    JobReduce
   } job_kind_e;
 
-  typedef logic [ChunkIdxW-1:0] chunk_idx_t;
-  typedef logic [ResultW-1:0] result_t;
+  typedef enum logic [2:0] {
+    UseMaskDist,
+    UseMask,
+    UseInit,
+    UseReduce,
+    UseFred,
+    UseScalar,
+    UseCopy
+  } use_e;
+
+  typedef logic [NumSteps-1:0] steps_t;
 
   typedef struct packed {
-    epoch_t     epoch;
-    rob_idx_t   rob;
-    job_kind_e  kind;
-    logic       sew64;
-    logic       nanbox;
-    preg_t      preg;
+    job_kind_e kind;
+    epoch_t epoch;
+    rob_idx_t rob;
+    op_e op;
+    logic sew64;
+    logic [2:0] frm;
+    logic masked;
     logic [2:0] uop_idx;
+    logic last;
+    preg_t vd;
+    preg_t old_vd;
+    preg_t vs1;
+    preg_t vs2;
+    preg_t v0;
+    vl_t vl;
+    reg_elem_t body_start;
+    reg_elem_t body_end;
   } job_t;
 
   typedef struct packed {
-    ctx_t     ctx;
-    epoch_t   epoch;
-    rob_idx_t rob;
-  } tag_id_t;
+    ctx_t   ctx;
+    epoch_t epoch;
+    logic   live;
+    use_e   use_kind;
+    row_t   row;
+  } tag_t;
 
   typedef struct packed {
-    job_kind_e  kind;
-    logic       sew64;
-    logic       nanbox;
-    lg_id_t     src_lg;
-    chunk_idx_t chunk;
-  } tag_fmt_t;
+    ctx_t ctx;
+    epoch_t epoch;
+    preg_t preg;
+    row_t row;
+    logic [RowW-1:0] data;
+  } wq_entry_t;
+
+  function automatic logic is_fred(op_e op);
+    return op inside {OpFredusum, OpFredosum, OpFredmin, OpFredmax};
+  endfunction
+
+  function automatic logic is_compare(op_e op);
+    return op inside {OpMseq, OpMsne, OpMsltu, OpMslt, OpMsleu, OpMsle, OpMsgtu, OpMsgt, OpMfeq,
+                      OpMfne, OpMflt, OpMfle, OpMfgt, OpMfge};
+  endfunction
+
+  // Steps each job needs
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic steps_t job_steps(job_t job);
+    steps_t steps;
+    logic   writes_dest;
+    steps = '0;
+    writes_dest = job.last && ((job.kind == JobCompare) || (job.kind == JobReduce));
+    steps[StepMask] = job.masked;
+    steps[StepInit] = (job.kind == JobReduce) && (job.uop_idx == '0);
+    for (int r = 0; r < RowsPerReg; r++) begin
+      steps[StepSrc+r] = (job.kind == JobReduce) || ((job.kind == JobScalar) && (r == 0));
+      steps[StepOld+r] = writes_dest;
+    end
+    steps[StepDrain]  = writes_dest;
+    steps[StepDest]   = writes_dest;
+    steps[StepFinish] = 1'b1;
+    return steps;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [StepW-1:0] first_step(steps_t steps);
+    logic [StepW-1:0] step;
+    step = StepW'(StepFinish);
+    for (int s = NumSteps - 1; s >= 0; s--) begin
+      if (steps[s]) step = StepW'(s);
+    end
+    return step;
+  endfunction
 
   logic [NumCtx-1:0] flushed;
 
-  job_t issue_job;
-  logic [NumCtx-1:0] job_push;
-  logic [NumCtx-1:0] job_pop;
-  job_t [NumCtx-1:0][JobDepth-1:0] job_q;
-  logic [NumCtx-1:0][JobPtrW-1:0] job_wr_ptr_q;
-  logic [NumCtx-1:0][JobPtrW-1:0] job_rd_ptr_q;
-  logic [NumCtx-1:0][JobCountW-1:0] job_count_q;
-  job_t [NumCtx-1:0] job_head;
-  logic [NumCtx-1:0] job_req;
-
-  logic [NumCtx-1:0][CreditW-1:0] arb_burst;
-  logic [NumCtx-1:0][WeightW-1:0] arb_weight;
-  logic [NumCtx-1:0] arb_grant;
-  logic arb_grant_valid;
-  ctx_t arb_grant_idx;
-
-  job_t rd_job;
-  logic rd_fire;
-  logic [ChunkRowW-1:0] rd_chunk_row;
-  tag_id_t rd_id;
-  tag_fmt_t rd_fmt;
-
-  tag_id_t [TagDepth-1:0] tag_id_q;
-  tag_fmt_t [TagDepth-1:0] tag_fmt_q;
-  result_t [TagDepth-1:0] tag_result_q;
-  logic [TagDepth-1:0] tag_live_q;
-  logic [TagDepth-1:0][NumLg-1:0] tag_returned_q;
-  logic [TagPtrW-1:0] tag_wr_ptr_q;
-  logic [TagPtrW-1:0] tag_rd_ptr_q;
-  logic [TagCountW-1:0] tag_count_q;
-  logic [NumLg-1:0][TagPtrW-1:0] lg_ptr_q;
-  result_t [NumLg-1:0] lg_result;
-  logic [NumLg-1:0] lg_src;
-
-  tag_id_t retire_id;
-  job_kind_e retire_kind;
-  logic retire;
-  logic retire_live;
-
-  logic mask_valid_q;
-  logic done_valid_q;
-  tag_id_t out_id_q;
-  result_t out_result_q;
-
-  // Decode flush per context
   always_comb begin
     flushed = '0;
     flushed[ctu_all_flush_i.ctx] = ctu_all_flush_i.valid;
   end
 
-  // Classify the incoming job
+  // Classify the incoming micro-op
+  job_t issue_job;
+
   always_comb begin
+    issue_job.kind = JobMaskDist;
+    if (is_compare(issue_all_uop_i.op)) begin
+      issue_job.kind = JobCompare;
+    end else if (issue_all_uop_i.fu == FuXlu) begin
+      issue_job.kind = (issue_all_uop_i.op inside {OpMvXs, OpFmvFs, OpCpop, OpFirst}) ? JobScalar :
+          JobReduce;
+    end
     issue_job.epoch = issue_all_uop_i.epoch;
     issue_job.rob = issue_all_uop_i.rob;
-    issue_job.kind = (issue_all_uop_i.masked && (issue_all_uop_i.fu != FuXlu)) ? JobMask
-                                                                                 : JobReport;
+    issue_job.op = issue_all_uop_i.op;
     issue_job.sew64 = issue_all_uop_i.sew64;
-    issue_job.nanbox = (issue_all_uop_i.op == OpFmvFs);
-    issue_job.preg = (issue_job.kind == JobMask) ? issue_all_uop_i.v0 : issue_all_uop_i.vs2;
+    issue_job.frm = issue_all_uop_i.frm;
+    issue_job.masked = issue_all_uop_i.masked;
     issue_job.uop_idx = issue_all_uop_i.uop_idx;
+    issue_job.last = issue_all_uop_i.uop_last;
+    issue_job.vd = issue_all_uop_i.vd;
+    issue_job.old_vd = issue_all_uop_i.old_vd;
+    issue_job.vs1 = issue_all_uop_i.vs1;
+    issue_job.vs2 = issue_all_uop_i.vs2;
+    issue_job.v0 = issue_all_uop_i.v0;
+    issue_job.vl = issue_all_uop_i.scalar[VlW-1:0];
+    issue_job.body_start = issue_all_uop_i.body_start;
+    issue_job.body_end = issue_all_uop_i.body_end;
   end
 
-  // Job queue per context
+  // Shared state seen by every context
+  logic rd_fire;
+  ctx_t rd_ctx;
+  logic [NumCtx-1:0] arb_grant;
+  logic arb_grant_valid;
+  logic [TagCountW-1:0] tag_count_q;
+  logic [WqCountW-1:0] wq_count_q;
+  logic rd_room;
+  logic [NumCtx-1:0] tags_held;
+  logic [NumCtx-1:0] tags_stale;
+  logic [NumCtx-1:0] reduce_busy;
+  logic [NumCtx-1:0] reduce_stale;
+  logic [NumCtx-1:0] fred_busy;
+  logic [NumCtx-1:0] fred_stale;
+  xlen_t [NumCtx-1:0] fred_acc;
+  logic [NumCtx-1:0] scalar_busy;
+  logic [NumCtx-1:0] scalar_stale;
+  logic [NumCtx-1:0] wq_stale;
+  logic [NumCtx-1:0] cmp_pending;
+  logic [NumCtx-1:0] cmp_clear;
+  xlen_t [NumCtx-1:0] reduce_acc;
+  xlen_t [NumCtx-1:0] scalar_result;
+  logic [NumCtx-1:0] report_take;
+
+  // Per-context job queue and step sequencer
+  logic [NumCtx-1:0] job_push;
+  logic [NumCtx-1:0] job_pop;
+  logic [NumCtx-1:0][JobCountW-1:0] job_count_q;
+  job_t [NumCtx-1:0] job_head;
+  logic [NumCtx-1:0] job_req;
+  preg_t [NumCtx-1:0] step_preg;
+  row_t [NumCtx-1:0] step_row;
+  use_e [NumCtx-1:0] step_use;
+  logic [NumCtx-1:0] report_valid_q;
+  rob_idx_t [NumCtx-1:0] report_rob_q;
+  epoch_t [NumCtx-1:0] report_epoch_q;
+  xlen_t [NumCtx-1:0] report_value_q;
+  logic [NumCtx-1:0][RowW-1:0] mask_q;
+
   for (genvar c = 0; c < NumCtx; c++) begin : gen_ctx
-    logic [NumLg-1:0] head_row_ready;
+    job_t [JobDepth-1:0] job_q;
+    logic [JobPtrW-1:0] job_wr_ptr_q;
+    logic [JobPtrW-1:0] job_rd_ptr_q;
+    steps_t done_q;
+    steps_t done_d;
+    steps_t todo;
+    logic [StepW-1:0] step;
+    logic head_valid;
+    logic is_read;
+    logic rows_ready;
+    logic dest_ready;
+    logic idle;
+    logic step_done;
+    logic reports;
+    logic closed_q;
+    logic closes;
+    logic fred_wait;
 
     assign job_push[c] = issue_xlu_valid_i && (issue_all_uop_i.ctx == ctx_t'(c)) && !flushed[c] &&
         (issue_all_uop_i.epoch == ctu_all_epoch_i[c]);
-    assign job_pop[c] = rd_fire && (arb_grant_idx == ctx_t'(c));
-    assign job_head[c] = job_q[c][job_rd_ptr_q[c]];
-    assign xlu_issue_ready_o[c] = (job_count_q[c] != JobCountW'(JobDepth));
+    assign job_head[c] = job_q[job_rd_ptr_q];
+    assign head_valid = (job_count_q[c] != '0);
 
-    // Request only when every lane group has the row
-    for (genvar g = 0; g < NumLg; g++) begin : gen_lg_ready
-      assign head_row_ready[g] = lg_xlu_ready_i[g][job_head[c].preg][JobRow];
+    // A compare's bits collect per context, so the next compare waits for the mask write
+    assign closes = job_push[c] && (issue_job.kind == JobCompare) && issue_job.last;
+    assign xlu_issue_ready_o[c] = rst_ni && (job_count_q[c] != JobCountW'(JobDepth)) && !closed_q;
+
+    // Pick the first step still to do
+    assign todo = job_steps(job_head[c]) & ~done_q;
+    assign step = first_step(todo);
+    assign is_read = (step < StepW'(StepDrain)) ||
+        ((step >= StepW'(StepOld)) && (step < StepW'(StepDest)));
+
+    always_comb begin
+      step_preg[c] = job_head[c].vs2;
+      step_row[c]  = row_t'(step - StepW'(StepSrc));
+      step_use[c]  = UseScalar;
+      if (job_head[c].kind == JobReduce) begin
+        step_use[c] = is_fred(job_head[c].op) ? UseFred : UseReduce;
+      end
+      if (step == StepW'(StepMask)) begin
+        step_preg[c] = job_head[c].v0;
+        step_row[c]  = '0;
+        step_use[c]  = (job_head[c].kind inside {JobMaskDist, JobCompare}) ? UseMaskDist : UseMask;
+      end else if (step == StepW'(StepInit)) begin
+        step_preg[c] = job_head[c].vs1;
+        step_row[c]  = '0;
+        step_use[c]  = UseInit;
+      end else if (step >= StepW'(StepOld)) begin
+        step_preg[c] = job_head[c].old_vd;
+        step_row[c]  = row_t'(step - StepW'(StepOld));
+        step_use[c]  = UseCopy;
+      end
     end
 
-    assign job_req[c] = (job_count_q[c] != '0) && (&head_row_ready) && !flushed[c];
-
-    // Weight 0 counts as 1
-    assign arb_weight[c] = (cfg_all_ctx_i[c].weight == '0) ? WeightW'(1) : cfg_all_ctx_i[c].weight;
-    assign arb_burst[c] = cfg_all_ctx_i[c].burst_credit;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        job_wr_ptr_q[c] <= '0;
-        job_rd_ptr_q[c] <= '0;
-        job_count_q[c]  <= '0;
-      end else if (flushed[c]) begin
-        job_wr_ptr_q[c] <= '0;
-        job_rd_ptr_q[c] <= '0;
-        job_count_q[c]  <= '0;
-      end else begin
-        if (job_push[c]) job_wr_ptr_q[c] <= job_wr_ptr_q[c] + 1'b1;
-        if (job_pop[c]) job_rd_ptr_q[c] <= job_rd_ptr_q[c] + 1'b1;
-        if (job_push[c] != job_pop[c]) begin
-          job_count_q[c] <= job_push[c] ? job_count_q[c] + 1'b1 : job_count_q[c] - 1'b1;
+    // Read only rows that are ready in every lane group
+    always_comb begin
+      rows_ready = 1'b1;
+      dest_ready = 1'b1;
+      for (int g = 0; g < NumLg; g++) begin
+        rows_ready = rows_ready && lg_xlu_ready_i[g][step_preg[c]][step_row[c]];
+        for (int r = 0; r < RowsPerReg; r++) begin
+          dest_ready = dest_ready && lg_xlu_ready_i[g][job_head[c].vd][r];
         end
       end
     end
 
+    // An FP reduction reads its next row once the last one is consumed
+    assign fred_wait = (step_use[c] == UseFred) && (fred_busy[c] || tags_held[c]);
+    assign job_req[c] = head_valid && is_read && rows_ready && !fred_wait && !flushed[c];
+
+    // Wait for reads, rows in flight and compare bits before the last steps
+    assign idle = !tags_held[c] && !reduce_busy[c] && !fred_busy[c] && !scalar_busy[c];
+    assign reports = (job_head[c].kind inside {JobScalar, JobReduce}) ||
+        ((job_head[c].kind == JobCompare) && job_head[c].last);
+
+    always_comb begin
+      step_done = 1'b0;
+      if (head_valid && !flushed[c]) begin
+        if (is_read) begin
+          step_done = rd_fire && (rd_ctx == ctx_t'(c));
+        end else if (step == StepW'(StepDrain)) begin
+          step_done = idle && !((job_head[c].kind == JobCompare) && cmp_pending[c]);
+        end else if (step == StepW'(StepDest)) begin
+          step_done = dest_ready;
+        end else begin
+          step_done = idle && !(reports && report_valid_q[c]);
+        end
+      end
+    end
+
+    assign job_pop[c]   = step_done && (step == StepW'(StepFinish));
+    assign cmp_clear[c] = job_pop[c] && (job_head[c].kind == JobCompare) && job_head[c].last;
+
+    always_comb begin
+      done_d = done_q;
+      if (job_pop[c]) begin
+        done_d = '0;
+      end else if (step_done) begin
+        done_d[step] = 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        job_wr_ptr_q <= '0;
+        job_rd_ptr_q <= '0;
+        job_count_q[c] <= '0;
+        done_q <= '0;
+        closed_q <= 1'b0;
+      end else if (flushed[c]) begin
+        job_wr_ptr_q <= '0;
+        job_rd_ptr_q <= '0;
+        job_count_q[c] <= '0;
+        done_q <= '0;
+        closed_q <= 1'b0;
+      end else begin
+        if (job_push[c]) job_wr_ptr_q <= job_wr_ptr_q + 1'b1;
+        if (job_pop[c]) job_rd_ptr_q <= job_rd_ptr_q + 1'b1;
+        if (job_push[c] != job_pop[c]) begin
+          job_count_q[c] <= job_push[c] ? job_count_q[c] + 1'b1 : job_count_q[c] - 1'b1;
+        end
+        done_q <= done_d;
+        if (closes) closed_q <= 1'b1;
+        else if (cmp_clear[c]) closed_q <= 1'b0;
+      end
+    end
+
     always_ff @(posedge clk_i) begin
-      if (job_push[c]) job_q[c][job_wr_ptr_q[c]] <= issue_job;
+      if (job_push[c]) job_q[job_wr_ptr_q] <= issue_job;
+    end
+
+    // Hold one report until the completion port takes it
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        report_valid_q[c] <= 1'b0;
+      end else if (flushed[c]) begin
+        report_valid_q[c] <= 1'b0;
+      end else if (job_pop[c] && reports) begin
+        report_valid_q[c] <= 1'b1;
+      end else if (report_take[c]) begin
+        report_valid_q[c] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (job_pop[c] && reports) begin
+        report_rob_q[c]   <= job_head[c].rob;
+        report_epoch_q[c] <= job_head[c].epoch;
+        report_value_q[c] <= (job_head[c].kind == JobScalar) ? scalar_result[c] : '0;
+      end
     end
   end
 
   // Pick a context, one row step per grant
+  logic [NumCtx-1:0][CreditW-1:0] arb_burst;
+  logic [NumCtx-1:0][WeightW-1:0] arb_weight;
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      arb_weight[c] = (cfg_all_ctx_i[c].weight == '0) ? WeightW'(1) : cfg_all_ctx_i[c].weight;
+      arb_burst[c]  = cfg_all_ctx_i[c].burst_credit;
+    end
+  end
+
   sph_wdrr_arb #(
       .N      (NumCtx),
       .WeightW(WeightW),
@@ -202,162 +402,371 @@ module sph_xlu
       .burst_i      (arb_burst),
       .grant_o      (arb_grant),
       .grant_valid_o(arb_grant_valid),
-      .grant_idx_o  (arb_grant_idx),
+      .grant_idx_o  (rd_ctx),
       .advance_i    (rd_fire)
   );
 
-  // Send the read to every lane group at once
-  always_comb begin
-    rd_job = '0;
-    for (int c = 0; c < NumCtx; c++) begin
-      rd_job |= arb_grant[c] ? job_head[c] : '0;
-    end
-  end
-
-  assign rd_fire = arb_grant_valid && (&lg_xlu_rd_ready_i) && (tag_count_q != TagCountW'(TagDepth));
+  // Send the read to every lane group at once, leaving room for its copy write
+  assign rd_room = (32'(tag_count_q) + 32'(wq_count_q)) < WqDepth;
+  assign rd_fire = arb_grant_valid && (&lg_xlu_rd_ready_i) && rd_room;
 
   assign xlu_lg_rd_o.valid = rd_fire;
-  assign xlu_lg_rd_o.preg = rd_job.preg;
-  assign xlu_lg_rd_o.row = JobRow;
+  assign xlu_lg_rd_o.preg = step_preg[rd_ctx];
+  assign xlu_lg_rd_o.row = step_row[rd_ctx];
 
-  // Locate the job's bits in the row
-  assign rd_chunk_row = rd_job.sew64 ? ChunkRowW'(rd_job.uop_idx)
-                                     : ChunkRowW'({rd_job.uop_idx, 1'b0});
+  // Reads in flight, answered in order
+  tag_t [TagDepth-1:0] tag_q;
+  logic [TagPtrW-1:0] tag_wr_ptr_q;
+  logic [TagPtrW-1:0] tag_rd_ptr_q;
+  tag_t tag_new;
+  tag_t ret_tag;
+  logic ret_valid;
+  logic ret_live;
 
   always_comb begin
-    rd_id.ctx = arb_grant_idx;
-    rd_id.epoch = rd_job.epoch;
-    rd_id.rob = rd_job.rob;
-    rd_fmt.kind = rd_job.kind;
-    rd_fmt.sew64 = rd_job.sew64;
-    rd_fmt.nanbox = rd_job.nanbox;
-    if (rd_job.kind == JobMask) begin
-      rd_fmt.src_lg = lg_id_t'(rd_chunk_row >> ChunkIdxW);
-      rd_fmt.chunk  = rd_chunk_row[ChunkIdxW-1:0];
-    end else begin
-      rd_fmt.src_lg = '0;
-      rd_fmt.chunk  = '0;
-    end
+    tag_new.ctx = rd_ctx;
+    tag_new.epoch = job_head[rd_ctx].epoch;
+    tag_new.live = 1'b1;
+    tag_new.use_kind = step_use[rd_ctx];
+    tag_new.row = step_row[rd_ctx];
   end
 
-  // Extract each lane group's part of the result
-  for (genvar g = 0; g < NumLg; g++) begin : gen_lg
-    tag_fmt_t lg_tag;
-    logic [ChunksPerLg-1:0][ChunkW-1:0] chunks;
-    logic [XlenW-1:0] word;
-    logic [XlenW-1:0] scalar;
-    logic [MaxElemsPerReg-1:0] bits;
-
-    assign lg_tag = tag_fmt_q[lg_ptr_q[g]];
-    assign lg_src[g] = (lg_tag.src_lg == lg_id_t'(g));
-    assign chunks = lg_xlu_rdata_i[g];
-    assign word = lg_xlu_rdata_i[g][XlenW-1:0];
-
-    always_comb begin
-      if (lg_tag.sew64) begin
-        scalar = word;
-      end else if (lg_tag.nanbox) begin
-        scalar = {{(XlenW - 32) {1'b1}}, word[31:0]};
-      end else begin
-        scalar = {{(XlenW - 32) {word[31]}}, word[31:0]};
-      end
-    end
-
-    // SEW 32 takes two chunks, the even one first
-    assign bits = lg_tag.sew64 ? MaxElemsPerReg'(chunks[lg_tag.chunk])
-                               : {chunks[lg_tag.chunk|chunk_idx_t'(1)], chunks[lg_tag.chunk]};
-
-    assign lg_result[g] = (lg_tag.kind == JobReport) ? ResultW'(scalar) : ResultW'(bits);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        lg_ptr_q[g] <= '0;
-      end else if (lg_xlu_rdata_valid_i[g]) begin
-        lg_ptr_q[g] <= lg_ptr_q[g] + 1'b1;
-      end
-    end
-  end
-
-  // Retire the oldest read once every lane group has answered it
-  assign retire_id = tag_id_q[tag_rd_ptr_q];
-  assign retire_kind = tag_fmt_q[tag_rd_ptr_q].kind;
-  assign retire = (tag_count_q != '0) && (&tag_returned_q[tag_rd_ptr_q]);
-  assign retire_live = tag_live_q[tag_rd_ptr_q] && !flushed[retire_id.ctx];
+  assign ret_valid = lg_xlu_rdata_valid_i[0];
+  assign ret_tag = tag_q[tag_rd_ptr_q];
+  assign ret_live = ret_valid && ret_tag.live && !flushed[ret_tag.ctx] &&
+      (ret_tag.epoch == ctu_all_epoch_i[ret_tag.ctx]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tag_wr_ptr_q   <= '0;
-      tag_rd_ptr_q   <= '0;
-      tag_count_q    <= '0;
-      tag_live_q     <= '0;
-      tag_returned_q <= '0;
+      tag_wr_ptr_q <= '0;
+      tag_rd_ptr_q <= '0;
+      tag_count_q <= '0;
+      tag_q <= '0;
     end else begin
       if (rd_fire) tag_wr_ptr_q <= tag_wr_ptr_q + 1'b1;
-      if (retire) tag_rd_ptr_q <= tag_rd_ptr_q + 1'b1;
-      if (rd_fire != retire) begin
+      if (ret_valid) tag_rd_ptr_q <= tag_rd_ptr_q + 1'b1;
+      if (rd_fire != ret_valid) begin
         tag_count_q <= rd_fire ? tag_count_q + 1'b1 : tag_count_q - 1'b1;
       end
 
       // Kill a flushed context's reads, their data still has to drain
       for (int t = 0; t < TagDepth; t++) begin
-        if (flushed[tag_id_q[t].ctx]) tag_live_q[t] <= 1'b0;
+        if (flushed[tag_q[t].ctx]) tag_q[t].live <= 1'b0;
       end
-      if (rd_fire) begin
-        tag_live_q[tag_wr_ptr_q] <= 1'b1;
-        tag_returned_q[tag_wr_ptr_q] <= '0;
-      end
+      if (ret_valid) tag_q[tag_rd_ptr_q].live <= 1'b0;
+      if (rd_fire) tag_q[tag_wr_ptr_q] <= tag_new;
+    end
+  end
 
-      for (int g = 0; g < NumLg; g++) begin
-        if (lg_xlu_rdata_valid_i[g]) tag_returned_q[lg_ptr_q[g]][g] <= 1'b1;
+  always_comb begin
+    tags_held  = '0;
+    tags_stale = '0;
+    for (int t = 0; t < TagDepth; t++) begin
+      if (tag_q[t].live) begin
+        tags_held[tag_q[t].ctx] = 1'b1;
+      end
+      if (tag_q[t].live && (tag_q[t].epoch != ctu_all_epoch_i[tag_q[t].ctx])) begin
+        tags_stale[tag_q[t].ctx] = 1'b1;
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (rd_fire) tag_id_q[tag_wr_ptr_q] <= rd_id;
-    if (rd_fire) tag_fmt_q[tag_wr_ptr_q] <= rd_fmt;
-    for (int g = 0; g < NumLg; g++) begin
-      if (lg_xlu_rdata_valid_i[g] && lg_src[g]) tag_result_q[lg_ptr_q[g]] <= lg_result[g];
+  // Returned row and the job it serves
+  logic [RowW-1:0] ret_data;
+  job_t ret_job;
+
+  assign ret_data = lg_xlu_rdata_i;
+  assign ret_job  = job_head[ret_tag.ctx];
+
+  // Keep v0 for the job's later rows
+  for (genvar c = 0; c < NumCtx; c++) begin : gen_mask
+    always_ff @(posedge clk_i) begin
+      if (ret_live && (ret_tag.ctx == ctx_t'(c)) && (ret_tag.use_kind == UseMask)) begin
+        mask_q[c] <= ret_data;
+      end
     end
   end
 
-  // Results
+  // Broadcast the mask bits of one micro-op
+  logic mask_valid_q;
+  ctx_t mask_ctx_q;
+  rob_idx_t mask_rob_q;
+  logic [MaxElemsPerReg-1:0] mask_bits_q;
+  logic mask_out;
+
+  assign mask_out = ret_live && (ret_tag.use_kind == UseMaskDist);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mask_valid_q <= 1'b0;
-      done_valid_q <= 1'b0;
-    end else begin
-      mask_valid_q <= retire && retire_live && (retire_kind == JobMask);
-      done_valid_q <= retire && retire_live && (retire_kind == JobReport);
-    end
+    if (!rst_ni) mask_valid_q <= 1'b0;
+    else mask_valid_q <= mask_out;
   end
 
   always_ff @(posedge clk_i) begin
-    if (retire) begin
-      out_id_q <= retire_id;
-      out_result_q <= tag_result_q[tag_rd_ptr_q];
+    if (mask_out) begin
+      mask_ctx_q <= ret_tag.ctx;
+      mask_rob_q <= ret_job.rob;
+      if (ret_job.sew64) begin
+        mask_bits_q <= MaxElemsPerReg'(ret_data[ret_job.uop_idx*Elems64+:Elems64]);
+      end else begin
+        mask_bits_q <= ret_data[ret_job.uop_idx*MaxElemsPerReg+:MaxElemsPerReg];
+      end
     end
   end
 
   assign xlu_all_mask_o.valid = mask_valid_q;
-  assign xlu_all_mask_o.ctx = out_id_q.ctx;
-  assign xlu_all_mask_o.rob = out_id_q.rob;
-  assign xlu_all_mask_o.bits = out_result_q[MaxElemsPerReg-1:0];
+  assign xlu_all_mask_o.ctx   = mask_ctx_q;
+  assign xlu_all_mask_o.rob   = mask_rob_q;
+  assign xlu_all_mask_o.bits  = mask_bits_q;
+
+  // Active halves of a reduction row
+  logic [RowHalves-1:0] red_active;
+  logic [RowHalves-1:0] red_mask32;
+  logic [ NumLanes-1:0] red_mask64;
+
+  assign red_mask32 = mask_q[ret_tag.ctx][{ret_job.uop_idx, ret_tag.row}*RowHalves+:RowHalves];
+  assign red_mask64 = mask_q[ret_tag.ctx][{ret_job.uop_idx, ret_tag.row}*NumLanes+:NumLanes];
+
+  always_comb begin
+    for (int h = 0; h < RowHalves; h++) begin
+      reg_elem_t index;
+      logic mask_bit;
+      if (ret_job.sew64) begin
+        index = reg_elem_t'(ret_tag.row) * reg_elem_t'(NumLanes) + reg_elem_t'(h / 2);
+        mask_bit = red_mask64[h/2];
+      end else begin
+        index = reg_elem_t'(ret_tag.row) * reg_elem_t'(RowHalves) + reg_elem_t'(h);
+        mask_bit = red_mask32[h];
+      end
+      red_active[h] = (index >= ret_job.body_start) && (index < ret_job.body_end) &&
+          (!ret_job.masked || mask_bit);
+    end
+  end
+
+  sph_xlu_reduce u_reduce (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ctu_all_flush_i(ctu_all_flush_i),
+      .ctu_all_epoch_i(ctu_all_epoch_i),
+      .init_valid_i   (ret_live && (ret_tag.use_kind == UseInit)),
+      .init_ctx_i     (ret_tag.ctx),
+      .init_op_i      (ret_job.op),
+      .init_sew64_i   (ret_job.sew64),
+      .init_value_i   (ret_data[XlenW-1:0]),
+      .row_valid_i    (ret_live && (ret_tag.use_kind == UseReduce)),
+      .row_ctx_i      (ret_tag.ctx),
+      .row_epoch_i    (ret_tag.epoch),
+      .row_op_i       (ret_job.op),
+      .row_sew64_i    (ret_job.sew64),
+      .row_active_i   (red_active),
+      .row_data_i     (ret_data),
+      .acc_o          (reduce_acc),
+      .busy_o         (reduce_busy),
+      .stale_o        (reduce_stale)
+  );
+
+  sph_xlu_fred u_fred (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ctu_all_flush_i(ctu_all_flush_i),
+      .ctu_all_epoch_i(ctu_all_epoch_i),
+      .init_valid_i   (ret_live && (ret_tag.use_kind == UseInit)),
+      .init_ctx_i     (ret_tag.ctx),
+      .init_value_i   (ret_data[XlenW-1:0]),
+      .row_valid_i    (ret_live && (ret_tag.use_kind == UseFred)),
+      .row_ctx_i      (ret_tag.ctx),
+      .row_epoch_i    (ret_tag.epoch),
+      .row_op_i       (ret_job.op),
+      .row_sew64_i    (ret_job.sew64),
+      .row_frm_i      (ret_job.frm),
+      .row_active_i   (red_active),
+      .row_data_i     (ret_data),
+      .acc_o          (fred_acc),
+      .busy_o         (fred_busy),
+      .stale_o        (fred_stale)
+  );
+
+  sph_xlu_scalar u_scalar (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ctu_all_flush_i(ctu_all_flush_i),
+      .ctu_all_epoch_i(ctu_all_epoch_i),
+      .in_valid_i     (ret_live && (ret_tag.use_kind == UseScalar)),
+      .in_ctx_i       (ret_tag.ctx),
+      .in_epoch_i     (ret_tag.epoch),
+      .in_op_i        (ret_job.op),
+      .in_sew64_i     (ret_job.sew64),
+      .in_masked_i    (ret_job.masked),
+      .in_vl_i        (ret_job.vl),
+      .in_mask_i      (mask_q[ret_tag.ctx]),
+      .in_data_i      (ret_data),
+      .result_o       (scalar_result),
+      .busy_o         (scalar_busy),
+      .stale_o        (scalar_stale)
+  );
+
+  // Compare bits, packed at the copy of old row 0
+  logic [RowW-1:0] cmp_row;
+
+  sph_xlu_cmp u_cmp (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ctu_all_flush_i(ctu_all_flush_i),
+      .ctu_all_epoch_i(ctu_all_epoch_i),
+      .lg_xlu_cmp_i   (lg_xlu_cmp_i),
+      .uop_valid_i    ((|job_push) && is_compare(issue_all_uop_i.op)),
+      .uop_ctx_i      (issue_all_uop_i.ctx),
+      .clear_i        (cmp_clear),
+      .pending_o      (cmp_pending),
+      .pack_ctx_i     (ret_tag.ctx),
+      .pack_sew64_i   (ret_job.sew64),
+      .pack_old_i     (ret_data),
+      .pack_row_o     (cmp_row)
+  );
+
+  // Form the copy write, replacing row 0 of a compare or a reduction
+  wq_entry_t wq_new;
+  logic wq_push;
+  xlen_t red_result;
+
+  assign red_result = is_fred(ret_job.op) ? fred_acc[ret_tag.ctx] : reduce_acc[ret_tag.ctx];
+
+  always_comb begin
+    wq_new.ctx   = ret_tag.ctx;
+    wq_new.epoch = ret_tag.epoch;
+    wq_new.preg  = ret_job.vd;
+    wq_new.row   = ret_tag.row;
+    wq_new.data  = ret_data;
+    if (ret_tag.row == '0) begin
+      if (ret_job.kind == JobCompare) begin
+        wq_new.data = cmp_row;
+      end else if (ret_job.sew64) begin
+        wq_new.data[XlenW-1:0] = red_result;
+      end else begin
+        wq_new.data[HalfW-1:0] = red_result[HalfW-1:0];
+      end
+    end
+  end
+
+  assign wq_push = ret_live && (ret_tag.use_kind == UseCopy);
+
+  // Write queue to every lane group at once
+  wq_entry_t [WqDepth-1:0] wq_q;
+  logic [WqPtrW-1:0] wq_wr_ptr_q;
+  logic [WqPtrW-1:0] wq_rd_ptr_q;
+  wq_entry_t wq_head;
+  logic wq_pop;
+  logic wq_live;
+
+  assign wq_head = wq_q[wq_rd_ptr_q];
+  assign wq_live = (wq_count_q != '0) && !flushed[wq_head.ctx] &&
+      (wq_head.epoch == ctu_all_epoch_i[wq_head.ctx]);
+  assign wq_pop = (wq_count_q != '0) && (!wq_live || (&lg_xlu_wr_ready_i));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wq_wr_ptr_q <= '0;
+      wq_rd_ptr_q <= '0;
+      wq_count_q  <= '0;
+    end else begin
+      if (wq_push) wq_wr_ptr_q <= wq_wr_ptr_q + 1'b1;
+      if (wq_pop) wq_rd_ptr_q <= wq_rd_ptr_q + 1'b1;
+      if (wq_push != wq_pop) begin
+        wq_count_q <= wq_push ? wq_count_q + 1'b1 : wq_count_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wq_push) wq_q[wq_wr_ptr_q] <= wq_new;
+  end
+
+  for (genvar g = 0; g < NumLg; g++) begin : gen_wr
+    always_comb begin
+      xlu_lg_wr_o[g].valid = wq_live && (&lg_xlu_wr_ready_i);
+      xlu_lg_wr_o[g].ctx = wq_head.ctx;
+      xlu_lg_wr_o[g].epoch = wq_head.epoch;
+      xlu_lg_wr_o[g].preg = wq_head.preg;
+      xlu_lg_wr_o[g].row = wq_head.row;
+      xlu_lg_wr_o[g].data = wq_head.data[g*LgRowW+:LgRowW];
+      xlu_lg_wr_o[g].half_en = '1;
+    end
+  end
+
+  always_comb begin
+    wq_stale = '0;
+    for (int w = 0; w < WqDepth; w++) begin
+      if ((WqCountW'(w) < wq_count_q) &&
+          (wq_q[WqPtrW'(wq_rd_ptr_q + WqPtrW'(w))].epoch !=
+           ctu_all_epoch_i[wq_q[WqPtrW'(wq_rd_ptr_q + WqPtrW'(w))].ctx])) begin
+        wq_stale[wq_q[WqPtrW'(wq_rd_ptr_q+WqPtrW'(w))].ctx] = 1'b1;
+      end
+    end
+  end
+
+  // Send one report a cycle, rotating between contexts
+  ctx_t report_ptr_q;
+  logic report_any;
+  ctx_t report_pick;
+  logic done_valid_q;
+  ctx_t done_ctx_q;
+  epoch_t done_epoch_q;
+  rob_idx_t done_rob_q;
+  xlen_t done_value_q;
+
+  always_comb begin
+    report_any  = 1'b0;
+    report_pick = report_ptr_q;
+    for (int i = NumCtx - 1; i >= 0; i--) begin
+      ctx_t c;
+      c = ctx_t'(32'(report_ptr_q) + i);
+      if (report_valid_q[c]) begin
+        report_any  = 1'b1;
+        report_pick = c;
+      end
+    end
+    report_take = '0;
+    report_take[report_pick] = report_any;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_ptr_q <= '0;
+      done_valid_q <= 1'b0;
+    end else begin
+      done_valid_q <= report_any && !flushed[report_pick];
+      if (report_any) report_ptr_q <= report_pick + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (report_any) begin
+      done_ctx_q   <= report_pick;
+      done_epoch_q <= report_epoch_q[report_pick];
+      done_rob_q   <= report_rob_q[report_pick];
+      done_value_q <= report_value_q[report_pick];
+    end
+  end
+
   assign xlu_ctu_done_o.valid = done_valid_q;
-  assign xlu_ctu_done_o.ctx = out_id_q.ctx;
-  assign xlu_ctu_done_o.epoch = out_id_q.epoch;
-  assign xlu_ctu_done_o.rob = out_id_q.rob;
-  assign xlu_ctu_done_o.scalar = out_result_q[XlenW-1:0];
-
-  // No VRF writes until compare packing and reductions are added
-  assign xlu_lg_wr_o = '0;
-
-  logic unused_inputs;
-  assign unused_inputs = ^{lg_xlu_wr_ready_i, lg_xlu_cmp_i, ctu_all_flush_i, cfg_all_ctx_i,
-                           issue_all_uop_i};
+  assign xlu_ctu_done_o.ctx = done_ctx_q;
+  assign xlu_ctu_done_o.epoch = done_epoch_q;
+  assign xlu_ctu_done_o.rob = done_rob_q;
+  assign xlu_ctu_done_o.scalar = done_value_q;
 
   // Work of an older epoch held for the context
-  // A flush ends the context's job at once, so no report of an older epoch leaves this unit.
-  assign xlu_ctu_stale_o = '0;
+  logic [NumCtx-1:0] report_stale;
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      report_stale[c] = done_valid_q && (done_ctx_q == ctx_t'(c)) &&
+          (done_epoch_q != ctu_all_epoch_i[c]);
+    end
+  end
+
+  assign xlu_ctu_stale_o = tags_stale | reduce_stale | fred_stale | scalar_stale | wq_stale |
+      report_stale;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{lg_xlu_rdata_valid_i, issue_all_uop_i, arb_grant, ret_job};
 
 endmodule

@@ -17,7 +17,8 @@ module sph_xlu_check
     input ctx_t                  issue_ctx,
     input epoch_t                issue_epoch,
     input rob_idx_t              issue_rob,
-    input logic                  issue_mask_job,
+    input logic                  issue_report,
+    input logic                  issue_mask,
     input logic     [NumCtx-1:0] xlu_issue_ready_o,
 
     input logic    [NumLg-1:0][NumPregs-1:0][RowsPerReg-1:0] lg_xlu_ready_i,
@@ -71,13 +72,13 @@ module sph_xlu_check
         mask_q[mask_ctx].head  <= mask_q[mask_ctx].head + 1'b1;
         mask_q[mask_ctx].count <= mask_q[mask_ctx].count - 1'b1;
       end
-      if (accepted && !issue_mask_job) begin
+      if (accepted && issue_report) begin
         report_q[issue_ctx].rob[report_q[issue_ctx].tail] <= issue_rob;
         report_q[issue_ctx].tail <= report_q[issue_ctx].tail + 1'b1;
         report_q[issue_ctx].count <= report_q[issue_ctx].count + 1'b1 -
             ModelCountW'(done_valid && (done_ctx == issue_ctx));
       end
-      if (accepted && issue_mask_job) begin
+      if (accepted && issue_mask) begin
         mask_q[issue_ctx].rob[mask_q[issue_ctx].tail] <= issue_rob;
         mask_q[issue_ctx].tail <= mask_q[issue_ctx].tail + 1'b1;
         mask_q[issue_ctx].count <= mask_q[issue_ctx].count + 1'b1 -
@@ -106,7 +107,13 @@ module sph_xlu_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         lg_xlu_rdata_valid_i[g] |-> reads_q[g] != '0);
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni) xlu_lg_wr_o[g] == '0);
+    // Every lane group answers in the same cycle
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lg_xlu_rdata_valid_i[g] == lg_xlu_rdata_valid_i[0]);
+
+    // Writes go to every lane group together and write whole rows
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        xlu_lg_wr_o[g].valid |-> xlu_lg_wr_o[0].valid && (xlu_lg_wr_o[g].half_en == '1));
   end
 
   // Reads go out only when every lane group takes them
@@ -139,36 +146,36 @@ module sph_xlu_check
       mask_valid |->
       (mask_q[mask_ctx].count != '0) && (mask_q[mask_ctx].rob[mask_q[mask_ctx].head] == mask_rob));
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(mask_valid && done_valid));
-
 endmodule
 
 bind sph_xlu sph_xlu_check #(
     .JobDepth(JobDepth),
     .TagDepth(TagDepth)
 ) u_sph_xlu_check (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_ni),
-    .flush_valid         (ctu_all_flush_i.valid),
-    .flush_ctx           (ctu_all_flush_i.ctx),
-    .ctu_all_epoch_i     (ctu_all_epoch_i),
-    .issue_xlu_valid_i   (issue_xlu_valid_i),
-    .issue_ctx           (issue_all_uop_i.ctx),
-    .issue_epoch         (issue_all_uop_i.epoch),
-    .issue_rob           (issue_all_uop_i.rob),
-    .issue_mask_job      (issue_job.kind == JobMask),
-    .xlu_issue_ready_o   (xlu_issue_ready_o),
-    .lg_xlu_ready_i      (lg_xlu_ready_i),
-    .xlu_lg_rd_o         (xlu_lg_rd_o),
-    .lg_xlu_rd_ready_i   (lg_xlu_rd_ready_i),
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .flush_valid(ctu_all_flush_i.valid),
+    .flush_ctx(ctu_all_flush_i.ctx),
+    .ctu_all_epoch_i(ctu_all_epoch_i),
+    .issue_xlu_valid_i(issue_xlu_valid_i),
+    .issue_ctx(issue_all_uop_i.ctx),
+    .issue_epoch(issue_all_uop_i.epoch),
+    .issue_rob(issue_all_uop_i.rob),
+    .issue_report        ((issue_job.kind inside {JobScalar, JobReduce}) ||
+                          ((issue_job.kind == JobCompare) && issue_job.last)),
+    .issue_mask(issue_job.masked && (issue_job.kind inside {JobMaskDist, JobCompare})),
+    .xlu_issue_ready_o(xlu_issue_ready_o),
+    .lg_xlu_ready_i(lg_xlu_ready_i),
+    .xlu_lg_rd_o(xlu_lg_rd_o),
+    .lg_xlu_rd_ready_i(lg_xlu_rd_ready_i),
     .lg_xlu_rdata_valid_i(lg_xlu_rdata_valid_i),
-    .xlu_lg_wr_o         (xlu_lg_wr_o),
-    .mask_valid          (xlu_all_mask_o.valid),
-    .mask_ctx            (xlu_all_mask_o.ctx),
-    .mask_rob            (xlu_all_mask_o.rob),
-    .done_valid          (xlu_ctu_done_o.valid),
-    .done_ctx            (xlu_ctu_done_o.ctx),
-    .done_rob            (xlu_ctu_done_o.rob),
-    .job_count_q         (job_count_q),
-    .tag_count_q         (tag_count_q)
+    .xlu_lg_wr_o(xlu_lg_wr_o),
+    .mask_valid(xlu_all_mask_o.valid),
+    .mask_ctx(xlu_all_mask_o.ctx),
+    .mask_rob(xlu_all_mask_o.rob),
+    .done_valid(xlu_ctu_done_o.valid),
+    .done_ctx(xlu_ctu_done_o.ctx),
+    .done_rob(xlu_ctu_done_o.rob),
+    .job_count_q(job_count_q),
+    .tag_count_q(tag_count_q)
 );

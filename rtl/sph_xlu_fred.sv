@@ -1,0 +1,341 @@
+// Cross-lane FP reductions, one element at a time per context
+
+module sph_xlu_fred
+  import sph_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input flush_t              ctu_all_flush_i,
+    input epoch_t [NumCtx-1:0] ctu_all_epoch_i,
+
+    // Accumulator start value, vs1[0]
+    input logic  init_valid_i,
+    input ctx_t  init_ctx_i,
+    input xlen_t init_value_i,
+
+    // One source row into the context's buffer
+    input logic                   row_valid_i,
+    input ctx_t                   row_ctx_i,
+    input epoch_t                 row_epoch_i,
+    input op_e                    row_op_i,
+    input logic                   row_sew64_i,
+    input logic   [          2:0] row_frm_i,
+    input logic   [RowHalves-1:0] row_active_i,
+    input logic   [     RowW-1:0] row_data_i,
+
+    output xlen_t [NumCtx-1:0] acc_o,
+    output logic  [NumCtx-1:0] busy_o,
+    output logic  [NumCtx-1:0] stale_o
+);
+
+  localparam int HalfW = 32;
+  localparam int FmaStages = 6;
+  localparam int MiscStages = 2;
+  localparam int HalfIdxW = $clog2(RowHalves);
+  localparam logic [WordW-1:0] One64 = 64'h3ff0_0000_0000_0000;
+  localparam logic [HalfW-1:0] One32 = 32'h3f80_0000;
+
+  typedef struct packed {
+    logic   valid;
+    ctx_t   ctx;
+    epoch_t epoch;
+    logic   sew64;
+  } flight_t;
+
+  function automatic logic is_live(logic valid, ctx_t ctx, epoch_t epoch, logic flush_valid,
+                                   ctx_t flush_ctx, epoch_t [NumCtx-1:0] epochs);
+    return valid && (epoch == epochs[ctx]) && !(flush_valid && (flush_ctx == ctx));
+  endfunction
+
+  // Row buffer per context
+  logic [NumCtx-1:0] buf_valid_q;
+  logic [NumCtx-1:0][RowW-1:0] buf_data_q;
+  logic [NumCtx-1:0][RowHalves-1:0] buf_active_q;
+  epoch_t [NumCtx-1:0] buf_epoch_q;
+  op_e [NumCtx-1:0] buf_op_q;
+  logic [NumCtx-1:0] buf_sew64_q;
+  logic [NumCtx-1:0][2:0] buf_frm_q;
+  logic [NumCtx-1:0] inflight_q;
+  xlen_t [NumCtx-1:0] acc_q;
+
+  // Find each context's next element in order
+  logic [NumCtx-1:0] has_next;
+  logic [NumCtx-1:0][HalfIdxW-1:0] next_idx;
+  logic [NumCtx-1:0] can_issue;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_next
+    logic [RowHalves-1:0] candidates;
+
+    assign candidates = buf_sew64_q[c] ? (buf_active_q[c] & {(RowHalves / 2) {2'b01}}) :
+        buf_active_q[c];
+
+    always_comb begin
+      next_idx[c] = '0;
+      for (int h = RowHalves - 1; h >= 0; h--) begin
+        if (candidates[h]) next_idx[c] = HalfIdxW'(h);
+      end
+    end
+
+    assign has_next[c] = |candidates;
+    assign can_issue[c] = buf_valid_q[c] && has_next[c] && !inflight_q[c] && is_live(
+        1'b1, ctx_t'(c), buf_epoch_q[c], ctu_all_flush_i.valid, ctu_all_flush_i.ctx, ctu_all_epoch_i
+    );
+  end
+
+  // Take turns between contexts, one element a cycle
+  ctx_t turn_q;
+  logic issue;
+  ctx_t issue_ctx;
+
+  always_comb begin
+    issue = 1'b0;
+    issue_ctx = turn_q;
+    for (int i = NumCtx - 1; i >= 0; i--) begin
+      ctx_t c;
+      c = ctx_t'(32'(turn_q) + i);
+      if (can_issue[c]) begin
+        issue = 1'b1;
+        issue_ctx = c;
+      end
+    end
+  end
+
+  // Read the element and the accumulator
+  logic issue_sew64;
+  logic issue_minmax;
+  op_e issue_op;
+  logic [2:0] issue_frm;
+  logic [WordW-1:0] issue_word;
+  logic [HalfW-1:0] issue_half;
+  xlen_t issue_acc;
+
+  assign issue_sew64 = buf_sew64_q[issue_ctx];
+  assign issue_op = buf_op_q[issue_ctx];
+  assign issue_frm = buf_frm_q[issue_ctx];
+  assign issue_minmax = (issue_op == OpFredmin) || (issue_op == OpFredmax);
+  assign issue_half = buf_data_q[issue_ctx][next_idx[issue_ctx]*HalfW+:HalfW];
+  assign issue_word = buf_data_q[issue_ctx][next_idx[issue_ctx][HalfIdxW-1:1]*WordW+:WordW];
+  assign issue_acc = acc_q[issue_ctx];
+
+  // Add in the FMA, min and max in the FP misc datapath
+  logic fma64_valid;
+  logic fma32_valid;
+  logic misc64_valid;
+  logic misc32_valid;
+  logic [WordW-1:0] fma64_result;
+  logic [HalfW-1:0] fma32_result;
+  logic [WordW-1:0] misc64_result;
+  logic [HalfW-1:0] misc32_result;
+  fflags_t fma64_flags;
+  fflags_t fma32_flags;
+  fflags_t misc64_flags;
+  fflags_t misc32_flags;
+  op_e misc_op;
+
+  assign fma64_valid = issue && !issue_minmax && issue_sew64;
+  assign fma32_valid = issue && !issue_minmax && !issue_sew64;
+  assign misc64_valid = issue && issue_minmax && issue_sew64;
+  assign misc32_valid = issue && issue_minmax && !issue_sew64;
+  assign misc_op = (issue_op == OpFredmin) ? OpFmin : OpFmax;
+
+  sph_lg_fma #(
+      .ExpW(11),
+      .ManW(52)
+  ) u_fma64 (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .in_valid_i   (fma64_valid),
+      .rm_i         (issue_frm),
+      .neg_product_i(1'b0),
+      .neg_addend_i (1'b0),
+      .mul_only_i   (1'b0),
+      .a_i          (issue_word),
+      .b_i          (One64),
+      .c_i          (issue_acc),
+      .result_o     (fma64_result),
+      .flags_o      (fma64_flags)
+  );
+
+  sph_lg_fma #(
+      .ExpW(8),
+      .ManW(23)
+  ) u_fma32 (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .in_valid_i   (fma32_valid),
+      .rm_i         (issue_frm),
+      .neg_product_i(1'b0),
+      .neg_addend_i (1'b0),
+      .mul_only_i   (1'b0),
+      .a_i          (issue_half),
+      .b_i          (One32),
+      .c_i          (issue_acc[HalfW-1:0]),
+      .result_o     (fma32_result),
+      .flags_o      (fma32_flags)
+  );
+
+  sph_lg_fmisc_elem #(
+      .ExpW(11),
+      .ManW(52)
+  ) u_misc64 (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .in_valid_i(misc64_valid),
+      .op_i      (misc_op),
+      .rm_i      (issue_frm),
+      .op1_i     (issue_acc),
+      .vs2_i     (issue_word),
+      .result_o  (misc64_result),
+      .flags_o   (misc64_flags)
+  );
+
+  sph_lg_fmisc_elem #(
+      .ExpW(8),
+      .ManW(23)
+  ) u_misc32 (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .in_valid_i(misc32_valid),
+      .op_i      (misc_op),
+      .rm_i      (issue_frm),
+      .op1_i     (issue_acc[HalfW-1:0]),
+      .vs2_i     (issue_half),
+      .result_o  (misc32_result),
+      .flags_o   (misc32_flags)
+  );
+
+  // Track each add and compare to its result
+  flight_t issue_flight;
+  flight_t [FmaStages-1:0] fma_q;
+  flight_t [MiscStages-1:0] misc_q;
+
+  assign issue_flight = '{
+          valid: 1'b1,
+          ctx: issue_ctx,
+          epoch: buf_epoch_q[issue_ctx],
+          sew64: issue_sew64
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fma_q  <= '0;
+      misc_q <= '0;
+    end else begin
+      fma_q[0]  <= (fma64_valid || fma32_valid) ? issue_flight : '0;
+      misc_q[0] <= (misc64_valid || misc32_valid) ? issue_flight : '0;
+      for (int s = 1; s < FmaStages; s++) fma_q[s] <= fma_q[s-1];
+      for (int s = 1; s < MiscStages; s++) misc_q[s] <= misc_q[s-1];
+    end
+  end
+
+  flight_t fma_done;
+  flight_t misc_done;
+  xlen_t   fma_value;
+  xlen_t   misc_value;
+
+  assign fma_done   = fma_q[FmaStages-1];
+  assign misc_done  = misc_q[MiscStages-1];
+  assign fma_value  = fma_done.sew64 ? fma64_result : XlenW'(fma32_result);
+  assign misc_value = misc_done.sew64 ? misc64_result : XlenW'(misc32_result);
+
+  // Update buffers, accumulators and the in-flight bit per context
+  for (genvar c = 0; c < NumCtx; c++) begin : g_ctx
+    logic flushed;
+    logic load;
+    logic take;
+    logic fma_here;
+    logic misc_here;
+
+    assign flushed = ctu_all_flush_i.valid && (ctu_all_flush_i.ctx == ctx_t'(c));
+    assign load = row_valid_i && (row_ctx_i == ctx_t'(c)) && is_live(
+        1'b1, row_ctx_i, row_epoch_i, ctu_all_flush_i.valid, ctu_all_flush_i.ctx, ctu_all_epoch_i
+    );
+    assign take = issue && (issue_ctx == ctx_t'(c));
+    assign fma_here = fma_done.valid && (fma_done.ctx == ctx_t'(c)) && is_live(
+        1'b1,
+        fma_done.ctx,
+        fma_done.epoch,
+        ctu_all_flush_i.valid,
+        ctu_all_flush_i.ctx,
+        ctu_all_epoch_i
+    );
+    assign misc_here = misc_done.valid && (misc_done.ctx == ctx_t'(c)) && is_live(
+        1'b1,
+        misc_done.ctx,
+        misc_done.epoch,
+        ctu_all_flush_i.valid,
+        ctu_all_flush_i.ctx,
+        ctu_all_epoch_i
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        buf_valid_q[c] <= 1'b0;
+        buf_active_q[c] <= '0;
+        inflight_q[c] <= 1'b0;
+        acc_q[c] <= '0;
+      end else if (flushed) begin
+        buf_valid_q[c]  <= 1'b0;
+        buf_active_q[c] <= '0;
+        inflight_q[c]   <= 1'b0;
+      end else begin
+        if (load) begin
+          buf_valid_q[c]  <= 1'b1;
+          buf_active_q[c] <= row_active_i;
+        end else if (take) begin
+          buf_active_q[c][next_idx[c]] <= 1'b0;
+          buf_active_q[c][next_idx[c]|HalfIdxW'(buf_sew64_q[c])] <= 1'b0;
+        end else if (buf_valid_q[c] && !has_next[c] && !inflight_q[c]) begin
+          buf_valid_q[c] <= 1'b0;
+        end
+        if (take) inflight_q[c] <= 1'b1;
+        else if (fma_here || misc_here) inflight_q[c] <= 1'b0;
+        if (init_valid_i && (init_ctx_i == ctx_t'(c))) acc_q[c] <= init_value_i;
+        else if (fma_here) acc_q[c] <= fma_value;
+        else if (misc_here) acc_q[c] <= misc_value;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (load) begin
+        buf_data_q[c]  <= row_data_i;
+        buf_epoch_q[c] <= row_epoch_i;
+        buf_op_q[c]    <= row_op_i;
+        buf_sew64_q[c] <= row_sew64_i;
+        buf_frm_q[c]   <= row_frm_i;
+      end
+    end
+
+    // Results still in flight count as held
+    always_comb begin
+      busy_o[c]  = buf_valid_q[c] || inflight_q[c];
+      stale_o[c] = buf_valid_q[c] && (buf_epoch_q[c] != ctu_all_epoch_i[c]);
+      for (int s = 0; s < FmaStages; s++) begin
+        if (fma_q[s].valid && (fma_q[s].ctx == ctx_t'(c))) begin
+          busy_o[c]  = 1'b1;
+          stale_o[c] = stale_o[c] || (fma_q[s].epoch != ctu_all_epoch_i[c]);
+        end
+      end
+      for (int s = 0; s < MiscStages; s++) begin
+        if (misc_q[s].valid && (misc_q[s].ctx == ctx_t'(c))) begin
+          busy_o[c]  = 1'b1;
+          stale_o[c] = stale_o[c] || (misc_q[s].epoch != ctu_all_epoch_i[c]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) turn_q <= '0;
+    else if (issue) turn_q <= issue_ctx + 1'b1;
+  end
+
+  assign acc_o = acc_q;
+
+  // The completion port has no flags field, so FP reduction flags are not accrued
+  logic unused_flags;
+
+  assign unused_flags = ^{fma64_flags, fma32_flags, misc64_flags, misc32_flags, ctu_all_flush_i};
+
+endmodule
