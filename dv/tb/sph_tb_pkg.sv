@@ -848,7 +848,7 @@ package sph_tb_pkg;
       exp = new();
       exp.index = next;
       exp.req = offer;
-      exp.res = model.execute(ctx, offer);
+      if (!test.predict(ctx, offer, exp.res)) exp.res = model.execute(ctx, offer);
       exp.store_err = prog_store_err[next];
       expected.push_back(exp);
       if (vl_due) begin
@@ -1042,6 +1042,12 @@ package sph_tb_pkg;
 
     virtual task final_checks();
     endtask
+
+    // Let a test give the result of an instruction the reference does not model
+    virtual function bit predict(int ctx, core_issue_t req, output sph_ref_result_t res);
+      res = '{default: 0};
+      return 0;
+    endfunction
 
     // Skip an instruction that trapped
     virtual task on_trap(int ctx, int index, sph_ref_result_t res, inout int resume);
