@@ -78,9 +78,26 @@ a reserved rounding mode (5 to 7). Encodings that RVV reserves, such as
    * - Integer multiply
      - ``vmul``, ``vmulh``, ``vmulhu``, ``vmulhsu``, ``vmacc``, ``vnmsac``,
        ``vmadd``, ``vnmsub`` (``.vv``, ``.vx``), masked or not
+   * - Integer compare
+     - ``vmseq``, ``vmsne``, ``vmsleu``, ``vmsle`` (``.vv``, ``.vx``,
+       ``.vi``), ``vmsltu``, ``vmslt`` (``.vv``, ``.vx``), ``vmsgtu``,
+       ``vmsgt`` (``.vx``, ``.vi``), masked or not
+   * - FP compare
+     - ``vmfeq``, ``vmfne``, ``vmflt``, ``vmfle`` (``.vv``, ``.vf``),
+       ``vmfgt``, ``vmfge`` (``.vf``), masked or not
+   * - Reductions
+     - ``vredsum``, ``vredand``, ``vredor``, ``vredxor``, ``vredminu``,
+       ``vredmin``, ``vredmaxu``, ``vredmax``, ``vfredusum``,
+       ``vfredosum``, ``vfredmin``, ``vfredmax`` (``.vs``), masked or not
+   * - Mask
+     - ``vmand.mm``, ``vmnand.mm``, ``vmandn.mm``, ``vmxor.mm``,
+       ``vmor.mm``, ``vmnor.mm``, ``vmorn.mm``, ``vmxnor.mm``, and
+       ``vcpop.m``, ``vfirst.m``, masked or not
    * - Moves
      - ``vmv.v.v``, ``vmv.v.x``, ``vmv.v.i``, ``vfmv.v.f``, which RVV
-       defines unmasked only, and ``vid.v``, masked or not
+       defines unmasked only, ``vid.v``, masked or not, ``vmv.s.x``,
+       ``vfmv.s.f`` and ``vmv1r.v``, ``vmv2r.v``, ``vmv4r.v``,
+       ``vmv8r.v``
    * - Floating point
      - ``vfadd``, ``vfsub``, ``vfmul``, ``vfmacc``, ``vfnmacc``, ``vfmsac``,
        ``vfnmsac``, ``vfmadd``, ``vfnmadd``, ``vfmsub``, ``vfnmsub``,
@@ -91,13 +108,24 @@ a reserved rounding mode (5 to 7). Encodings that RVV reserves, such as
        ``vfcvt.rtz.xu.f.v``, ``vfcvt.rtz.x.f.v``, ``vfcvt.f.xu.v``,
        ``vfcvt.f.x.v``, masked or not
    * - Cross-lane
-     - ``vmv.x.s``
+     - ``vmv.x.s``, ``vfmv.f.s``
 
 The ``.vi`` forms of the shifts take the immediate as unsigned, and every
-other ``.vi`` form sign-extends it. The remaining instructions of the
-requirements' subset (compares, ``vmerge``, ``vfmerge``, reductions and the
-rest) are legal RVV and are added by later releases. Until then they trap as
-illegal instructions.
+other ``.vi`` form sign-extends it, the unsigned compares included.
+``vrgather``, ``vcompress``, ``vmerge`` and ``vfmerge`` are legal RVV and
+are added by a later release. Until then they trap as illegal instructions.
+
+Reductions, ``vcpop.m`` and ``vfirst.m`` trap as illegal instructions when
+vstart is not 0, which RVV allows. A compare or a reduction may write any
+register, v0 and its own sources included, masked or not, because every
+source is read before its destination is renamed. The body of a mask
+register operation is bits vstart to vl - 1 of row 0, and every other bit
+keeps its old value. ``vmv<n>r.v`` moves n x VLEN / SEW elements whatever vl
+is, needs vd and vs2 aligned to n and traps while vill is set.
+``vmv.s.x`` and ``vfmv.s.f`` write element 0 only when vl is above 0 and
+vstart is 0. ``vfredusum`` adds in element order exactly as ``vfredosum``
+does, so both give the same result. The FP flags of FP reductions are not
+reported in this release (see the README).
 
 Register layout
 ---------------
@@ -171,10 +199,26 @@ Operand roles:
      - unused
      - unused
      - old vd, when ``old_valid``
-   * - ``vmv.x.s``, ``vfmv.f.s``
+   * - ``vmv.x.s``, ``vfmv.f.s``, ``vcpop.m``, ``vfirst.m``
      - unused
      - vs2
      - unused
+   * - compare
+     - vs1 (unused for ``.vx``, ``.vi``, ``.vf``)
+     - vs2
+     - old vd, when ``old_valid``
+   * - reduction
+     - vs1 (one register for every micro-op)
+     - vs2
+     - unused
+   * - mask-register logic
+     - vs1
+     - vs2
+     - old vd
+   * - ``vmv<n>r.v``
+     - source register (the vs2 field)
+     - unused
+     - old vd, when ``old_valid``
 
 The micro-op is placed on ``issue_all_uop`` with one valid per receiver:
 ``issue_rs_valid`` (every RS bank), ``issue_lsq_valid`` and
@@ -217,6 +261,16 @@ every row-ready bit of the new ``vd`` in every lane group.
      - yes
      -
      - the LSQ
+   * - compare
+     - yes
+     -
+     - yes
+     - every lane group, and the XLU for the last micro-op
+   * - reduction
+     -
+     -
+     - yes
+     - the XLU
    * - ``vmv.x.s`` and other XLU work
      -
      -
@@ -229,8 +283,18 @@ every row-ready bit of the new ``vd`` in every lane group.
      - nothing, complete at allocation
 
 A masked micro-op sent to both the RS banks and the XLU carries
-``op`` of its own class. The XLU treats any micro-op with ``masked`` set and
-``fu`` other than ``FuXlu`` as a mask distribution job.
+``op`` of its own class. The XLU treats a compare as a compare job and any
+other micro-op with ``masked`` set and ``fu`` other than ``FuXlu`` as a mask
+distribution job.
+
+A compare or a reduction with LMUL ``m`` has one micro-op per source
+register but one destination register. Only its last micro-op has
+``vd_valid`` and takes a new physical register, so the earlier micro-ops
+read their sources (and v0) through the old mapping, and the last reads its
+own before the RAT is updated. Every micro-op carries the old destination in
+``old_vd``, and commit of the last frees it. For ``vcpop.m`` and
+``vfirst.m`` the ``scalar`` field holds vl, and for mask-register logic it
+holds ``{vstart, vl}`` (vl in bits ``VlW-1:0``).
 
 Memory descriptors
 ------------------
@@ -337,21 +401,108 @@ another.
 Cross-lane unit
 ---------------
 
-The XLU reads a row slice from every lane group with ``xlu_lg_rd``, sent to
-all lane groups at once when each shows ``lg_xlu_rd_ready``. Each lane
-group returns the data on ``lg_xlu_rdata`` with ``lg_xlu_rdata_valid``, in
-order, some fixed number of cycles later. The XLU reads a row only when it
-is ready in every lane group's scoreboard. It writes with ``xlu_lg_wr`` and
-a valid/ready handshake.
+The XLU takes every micro-op sent with ``issue_xlu_valid`` into a queue of
+8 per context and works on the head of each context's queue, one job per
+context. A job is a short list of steps, skipped where the micro-op does not
+need them, in this order:
 
-For a masked micro-op the XLU reads row 0 of ``v0`` and broadcasts the
-micro-op's mask bits on ``xlu_all_mask`` (``ctx``, ``rob`` and the bits of
-elements ``uop_idx x VLEN / SEW`` onward of the instruction, element 0 of the
-register in bit 0). RS banks and the LSQ take their slice.
+.. list-table::
+   :header-rows: 1
 
-For ``vmv.x.s`` and ``vfmv.f.s`` the XLU reads row 0 of ``vs2`` and reports
-element 0 (sign-extended at SEW 32 for ``vmv.x.s``, NaN-boxed for
-``vfmv.f.s``) on ``xlu_ctu_done.scalar``.
+   * - Step
+     - Taken by
+     - Action
+   * - Mask
+     - masked micro-ops
+     - Read row 0 of ``v0``. A compare or an element-wise micro-op
+       broadcasts its bits on ``xlu_all_mask``, and a reduction, ``vcpop.m``
+       or ``vfirst.m`` keeps the row.
+   * - Start value
+     - first micro-op of a reduction
+     - Read row 0 of ``vs1`` into the context's accumulator.
+   * - Source rows
+     - reductions (rows 0 to 3), scalar results (row 0)
+     - Read row ``r`` of ``vs2`` and pass it to the reduction tree, the FP
+       reduction buffer or the scalar datapath.
+   * - Drain
+     - last micro-op of a compare or reduction
+     - Wait until every read of the context has returned, its rows have
+       left the datapaths and, for a compare, every lane group has sent
+       every row of every micro-op.
+   * - Old rows
+     - last micro-op of a compare or reduction
+     - Read rows 0 to 3 of ``old_vd`` and write them to ``vd``, row 0 with
+       the packed compare bits or with element 0 replaced by the result.
+   * - Destination
+     - last micro-op of a compare or reduction
+     - Wait until all four rows of ``vd`` are ready in every lane group.
+   * - Finish
+     - every job
+     - Wait until the job's reads and datapath rows are done, then report
+       on ``xlu_ctu_done`` if the micro-op waits for the XLU, and pop.
+
+A read step is offered to arbitration only when its row is ready in every
+lane group. Each cycle the XLU grants one read among the contexts by
+weighted deficit arbitration (cost one row, the ``weight`` and
+``burst_credit`` of the context's configuration) and sends it to every lane
+group at once. The lane groups answer in order, all in the same cycle, and
+a returned row is routed by a tag that names its context, use and row. At
+most 4 reads and copy writes are outstanding together, and a copy write goes
+to every lane group at once with all halves enabled.
+
+Compare bits arrive on ``lg_xlu_cmp`` (``cmp_bits_t``) in the cycle a
+compare row would have been written back. The lane group writes nothing to
+the VRF for a compare and raises no row event. Each message carries
+``uop_idx``, ``row``, the halves ``active`` in the step and one bit per half
+(bit 0 of the element's result, so only even halves count at SEW 64). The
+XLU stores them per context, lane group, micro-op and row, and packs them in
+element order when old row 0 returns: active bits are taken, every other bit
+keeps its old value. Because these bits are collected per context, a
+context's next compare is not accepted (``xlu_issue_ready`` low) until the
+mask register of the one before is written.
+
+Integer reductions pass each row through a tree of ``log2(RowHalves)``
+stages, one 64-bit add or compare per stage, with inactive elements replaced
+by the operation's identity, and fold the tree's result into the context's
+accumulator in the next cycle. SEW 32 elements are sign-extended (zero
+extended for ``vredminu`` and ``vredmaxu``), so one 64-bit datapath serves
+both SEWs.
+
+FP reductions are sequential. A context's row waits in its own row buffer,
+and each cycle one context whose previous operation has returned sends its
+next active element, in element order, to an FMA (``x * 1.0 + acc``, 6
+cycles, rounded by the micro-op's ``frm``) or to the FP misc datapath for
+``vfredmin`` and ``vfredmax`` (2 cycles). The contexts take turns, so up to
+``NumCtx`` reductions share the adder. The next row is read only after the
+buffer is empty.
+
+For ``vmv.x.s`` and ``vfmv.f.s`` the XLU reports element 0 of ``vs2``
+(sign-extended at SEW 32 for ``vmv.x.s``, NaN-boxed for ``vfmv.f.s``) on
+``xlu_ctu_done.scalar``, whatever vl and vstart are. ``vcpop.m`` reports the
+number of set bits of ``vs2`` below vl that are active, and ``vfirst.m`` the
+lowest such bit, or all ones when there is none. With vl = 0 decode answers
+both without a micro-op (0 and -1).
+
+A flush empties the context's queue, compare store, buffers and report, and
+marks its reads in flight dead. Every datapath stage, read tag and copy
+write carries the epoch and is dropped when it no longer matches, and
+``xlu_ctu_stale[ctx]`` is raised while any of them holds an older epoch of
+the context.
+
+Latency beside an ordered sum
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A ``vfredosum`` of one context never holds the XLU for another context. It
+requests the read port once per row, only after its row buffer has drained
+(16 or 32 elements, at least 7 cycles each), and its adds leave the issue
+slot free in the 6 cycles each add is in flight. Every read step of another
+context therefore waits at most one cycle for the ordered sum's read, on top
+of the arbitration among the contexts that do request. An integer reduction
+of ``m`` source registers needs ``4m + 5`` read steps (the start value, the
+source rows and the four old rows), so beside a long ``vfredosum`` of
+another context, with no third context, its latency grows by at most
+``4m + 5`` cycles over its unloaded latency (``xlu_osum_neighbour`` measures
+it).
 
 Sorter
 ------
@@ -391,16 +542,6 @@ Rules for later releases
 
 These rules hold for parts that are not built yet:
 
-* A reduction or compare captures every source and mask tag of all its
-  micro-ops before its destination is renamed, and frees the old destination
-  when its last micro-op commits. Masked compares and reductions may write
-  v0.
-* A micro-op that returns a scalar is never dropped. ``vmv.x.s`` and
-  ``vfmv.f.s`` ignore vl and vstart, ``vcpop.m`` returns 0 and ``vfirst.m``
-  returns -1 when vl is 0.
-* The cross-lane unit arbitrates between contexts every cycle. An ordered
-  FP sum keeps its row and accumulator per context, so other contexts use the
-  unit while one of its adds is in flight.
 * When a context has free private registers while shared registers hold its
   architectural state, rename inserts copy micro-ops that move that state
   into private registers and return the shared ones, also while the context

@@ -14,7 +14,10 @@ from the host's IEEE arithmetic, independent of the design.
 
 Every test runs on both builds, in the simulator and in Verilator, from a
 random register state, with assertions on, and ends under a cycle watchdog.
-``make test`` runs the list in ``dv/tests/list.txt`` on seed 1. Tests that
+``make test`` runs the lists ``dv/tests/list*.txt`` on seed 1. The
+cross-lane tests (``dv/tests/list_xlu.txt``) predict the results of the
+instructions that the reference model does not cover yet from the model's
+register state, through the test's ``predict`` hook. Tests that
 are known to fail are listed with their reason in
 ``dv/tests/known_issues.txt`` and in the README, and do not fail the target.
 
@@ -75,6 +78,26 @@ Directed tests
        the first cycle after reset
    * - ``disabled_ctx``
      - A disabled context never accepts an instruction
+   * - ``xlu_compare``, ``xlu_fcompare``
+     - Integer and FP compares in every form at SEW 32 and 64, LMUL 1 to 8,
+       masked and not, vl below VLMAX, the destination on a source and on
+       v0, NaNs and signed zeros, invalid flags
+   * - ``xlu_reduce``, ``xlu_freduce``
+     - Every integer and FP reduction at SEW 32 and 64 and LMUL 1 to 8,
+       masked and not, vl below VLMAX and 0, the destination on a source and
+       on v0, every rounding mode
+   * - ``xlu_scalar``
+     - ``vcpop.m``, ``vfirst.m`` (masked, empty mask, vl = 0),
+       ``vfmv.f.s``, ``vmv.s.x`` and ``vfmv.s.f`` (with an unboxed FP32
+       scalar and vl = 0)
+   * - ``xlu_mask_logic``
+     - The eight mask-register operations with vl below VLMAX, and
+       ``vmv<n>r.v`` for every n with vl below VLMAX
+   * - ``xlu_all_ctx``
+     - Reductions, compares and mask counts on every context at once
+   * - ``xlu_osum_neighbour``
+     - Short reductions of one context beside long ``vfredosum`` of
+       another, against the latency bound of the microarchitecture guide
    * - ``regmap``
      - Every register's reset value, read and write with byte strobes,
        RW1C, and PSLVERR on unmapped addresses and refused writes
