@@ -233,13 +233,17 @@ module sph_issue_ctx
   logic crack_load;
   logic crack_en;
   logic uop_count_en;
+  logic phase_q;
+  logic reg_done;
+  logic merge_swap;
 
   assign head = iq_q[iq_head_q];
   assign head_valid = (iq_count_q != '0);
   assign uop_idx = head.uop_first + uop_count_q;
   assign uop_last = (uop_idx == head.uop_last);
   assign crack_load = head_valid && (!crack_valid_q || crack_take_i) && !flush_i;
-  assign iq_pop = crack_load && uop_last;
+  assign reg_done = (head.kind != KindMerge) || phase_q;
+  assign iq_pop = crack_load && uop_last && reg_done;
 
   // Clamp vstart and vl to this register
   vl_t reg_base;
@@ -364,6 +368,33 @@ module sph_issue_ctx
         crack_d.vd = head.vd;
         crack_d.vs1 = head.vs1;
       end
+      // A merge first moves vs2 into the body of vd, then moves vs1 or the
+      // scalar under the mask. When vs1 is vd the two swap roles and the
+      // cross-lane unit inverts the mask, so that no source is read after
+      // vd is renamed.
+      KindMerge: begin
+        crack_d.to_rs = 1'b1;
+        crack_d.wait_lg = 1'b1;
+        crack_d.vd_valid = 1'b1;
+        crack_d.vs2_valid = 1'b0;
+        crack_d.vs1_valid = 1'b1;
+        crack_d.first = (uop_count_q == '0) && !phase_q;
+        crack_d.last = uop_last && phase_q;
+        if (!phase_q) begin
+          crack_d.op = OpMv;
+          crack_d.masked = 1'b0;
+          crack_d.vs1 = (merge_swap ? head.vs1 : head.vs2) + areg_t'(uop_idx);
+          crack_d.old_valid = partial;
+          crack_d.vs3_valid = partial;
+        end else begin
+          crack_d.op = merge_swap ? OpMergeInv : OpMerge;
+          crack_d.to_xlu = 1'b1;
+          crack_d.vs1_valid = head.vs1_valid;
+          crack_d.vs1 = (merge_swap ? head.vs2 : head.vs1) + areg_t'(uop_idx);
+          crack_d.old_valid = 1'b1;
+          crack_d.vs3_valid = 1'b1;
+        end
+      end
       KindMaskLogic: begin
         crack_d.to_rs = 1'b1;
         crack_d.wait_lg = 1'b1;
@@ -381,7 +412,18 @@ module sph_issue_ctx
   end
 
   assign crack_en = crack_load || crack_take_i || flush_i;
-  assign uop_count_en = crack_load || flush_i;
+  assign uop_count_en = (crack_load && reg_done) || flush_i;
+  assign merge_swap = head.vs1_valid && (head.vs1 == head.vd);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= 1'b0;
+    end else if (flush_i) begin
+      phase_q <= 1'b0;
+    end else if (crack_load && (head.kind == KindMerge)) begin
+      phase_q <= !phase_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -250,7 +250,7 @@ module sph_issue_decode
             arith_op   = OpSra;
             arith_uimm = 1'b1;
           end
-          // The masked encoding is vmerge, which is not taken yet
+          // The masked encoding is vmerge, decoded apart
           F6Mv: begin
             arith_op = OpMv;
             arith_hit = vm && (field_vs2 == '0);
@@ -357,7 +357,7 @@ module sph_issue_decode
             arith_op = OpFsgnjx;
             arith_fu = FuFmisc;
           end
-          // The masked encoding is vfmerge, which is not taken yet
+          // The masked encoding is vfmerge, decoded apart
           F6Fmv: begin
             arith_op = OpMv;
             arith_fu = FuAlu;
@@ -585,6 +585,22 @@ module sph_issue_decode
 
   assign mlog_legal = mlog_hit && !vill_i;
 
+  // vmerge and vfmerge, two micro-ops per register
+  logic merge_hit;
+  logic merge_fp;
+  logic merge_legal;
+
+  assign merge_fp = (funct3 == Opfvf);
+  assign merge_hit = !vm && (((funct6 == F6Mv) && (funct3 inside {Opivv, Opivx, Opivi})) ||
+                             ((funct6 == F6Fmv) && merge_fp));
+  assign merge_legal = merge_hit && !vill_i && aligned(
+      field_vd, lmul_log
+  ) && aligned(
+      field_vs2, lmul_log
+  ) && (!arith_vv || aligned(
+      field_vs1, lmul_log
+  )) && (field_vd != '0) && !(merge_fp && (issue_i.frm > 3'd4));
+
   // Scalar into element 0: vmv.s.x and vfmv.s.f
   logic mvsx_hit;
   logic mvsx_fp;
@@ -801,6 +817,7 @@ module sph_issue_decode
   logic cmp_sel;
   logic red_sel;
   logic mlog_sel;
+  logic merge_sel;
   logic mvsx_sel;
   logic mvnr_sel;
   logic cfg_sel;
@@ -811,6 +828,7 @@ module sph_issue_decode
   assign cmp_sel = is_v && cmp_legal;
   assign red_sel = is_v && red_legal;
   assign mlog_sel = is_v && mlog_legal;
+  assign merge_sel = is_v && merge_legal;
   assign mvsx_sel = is_v && mvsx_legal;
   assign mvnr_sel = is_v && mvnr_legal;
   assign cfg_sel = is_v && cfg_hit;
@@ -876,6 +894,14 @@ module sph_issue_decode
       entry_o.scalar = XlenW'({vstart_i, vl_i});
       entry_o.uop_first = '0;
       entry_o.uop_last = '0;
+    end else if (merge_sel) begin
+      entry_o.kind = body_empty ? KindSingle : KindMerge;
+      entry_o.op = OpMerge;
+      entry_o.fu = FuAlu;
+      entry_o.masked = 1'b1;
+      entry_o.vs1_valid = arith_vv;
+      entry_o.vs2_valid = 1'b1;
+      entry_o.scalar = arith_scalar;
     end else if (mvsx_sel) begin
       entry_o.kind = mvsx_empty ? KindSingle : KindArith;
       entry_o.op = OpMv;
@@ -914,7 +940,8 @@ module sph_issue_decode
       entry_o.op   = OpIllegal;
       entry_o.trap = 1'b1;
     end
-    if (!(entry_o.kind inside {KindArith, KindLoad, KindStore, KindCompare, KindReduce})) begin
+    if (!(entry_o.kind inside {KindArith, KindLoad, KindStore, KindCompare, KindReduce,
+                               KindMerge})) begin
       entry_o.uop_first = '0;
       entry_o.uop_last  = '0;
     end
@@ -947,7 +974,8 @@ module sph_issue_decode
   assign vset_vtype_o = cfg_vtype;
   assign vset_vill_o = cfg_vill;
   assign vset_vl_o = cfg_vl;
-  assign vstart_we_o = arith_sel || scalar_sel || cmp_sel || red_sel || mlog_sel || mvsx_sel ||
+  assign vstart_we_o = arith_sel || scalar_sel || cmp_sel || red_sel || mlog_sel || merge_sel ||
+      mvsx_sel ||
       mvnr_sel || mem_legal || cfg_sel || (csr_legal && csr_write && (csr_num == CsrVstart));
   assign vstart_o = csr_legal ? csr_vstart : '0;
 

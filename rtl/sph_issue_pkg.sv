@@ -13,7 +13,8 @@ package sph_issue_pkg;
     KindScalar,
     KindCompare,
     KindReduce,
-    KindMaskLogic
+    KindMaskLogic,
+    KindMerge
   } kind_e;
 
   // log2 of the elements in one register at EEW 32

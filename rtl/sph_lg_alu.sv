@@ -208,7 +208,7 @@ module sph_lg_alu
         OpXor: result_o[l*WordW+:WordW] = vs2 ^ op1;
         OpSll, OpSrl, OpSra: result_o[l*WordW+:WordW] = sew64_i ? shift64 : shift32;
         OpMinu, OpMin, OpMaxu, OpMax: result_o[l*WordW+:WordW] = min_max;
-        OpMv: result_o[l*WordW+:WordW] = op1;
+        OpMv, OpMerge, OpMergeInv: result_o[l*WordW+:WordW] = op1;
         OpId: result_o[l*WordW+:WordW] = index;
         OpCopy: result_o[l*WordW+:WordW] = vs2;
         OpMseq, OpMsne, OpMsltu, OpMslt, OpMsleu, OpMsle, OpMsgtu, OpMsgt:

@@ -151,6 +151,7 @@ package sph_pkg;
     OpMaxu,
     OpMax,
     OpMerge,
+    OpMergeInv,
     OpMv,
     OpId,
     OpMvSx,

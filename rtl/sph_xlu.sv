@@ -501,15 +501,17 @@ module sph_xlu
     else mask_valid_q <= mask_out;
   end
 
+  // The second micro-op of a merge whose vs1 is vd takes vs2 where the mask is clear
+  logic [MaxElemsPerReg-1:0] mask_slice;
+
+  assign mask_slice = ret_job.sew64 ? MaxElemsPerReg'(ret_data[ret_job.uop_idx*Elems64+:Elems64]) :
+      ret_data[ret_job.uop_idx*MaxElemsPerReg+:MaxElemsPerReg];
+
   always_ff @(posedge clk_i) begin
     if (mask_out) begin
-      mask_ctx_q <= ret_tag.ctx;
-      mask_rob_q <= ret_job.rob;
-      if (ret_job.sew64) begin
-        mask_bits_q <= MaxElemsPerReg'(ret_data[ret_job.uop_idx*Elems64+:Elems64]);
-      end else begin
-        mask_bits_q <= ret_data[ret_job.uop_idx*MaxElemsPerReg+:MaxElemsPerReg];
-      end
+      mask_ctx_q  <= ret_tag.ctx;
+      mask_rob_q  <= ret_job.rob;
+      mask_bits_q <= (ret_job.op == OpMergeInv) ? ~mask_slice : mask_slice;
     end
   end
 

@@ -322,6 +322,22 @@ package sph_tests_xlu_pkg;
         return 1;
       end
 
+      // vmerge and vfmerge
+      if (funct6 == 6'b010111 && !vm && (funct3 inside {Opivv, Opivx, Opivi, Opfvf})) begin
+        longint unsigned values[$];
+        op1 = (funct3 == Opivi) ? longint'(signed'(5'(vs1))) :
+            (funct3 == Opfvf) ? req.fscalar : req.rs1;
+        if (funct3 == Opfvf && sew == 32 && op1[63:32] != 32'hFFFF_FFFF) op1 = 64'h7FC0_0000;
+        for (longint unsigned i = 0; i < vl; i++) begin
+          if (!get_bit(ctx, 0, i)) values.push_back(get_elem(ctx, vs2, i, sew));
+          else if (funct3 == Opivv) values.push_back(get_elem(ctx, vs1, i, sew));
+          else values.push_back(op1);
+        end
+        foreach (values[i]) set_elem(ctx, vd, i, sew, values[i]);
+        predicted++;
+        return 1;
+      end
+
       // Mask-register logic
       if (funct3 == Opmvv && funct6[5:3] == 3'b011 && vm) begin
         for (longint unsigned i = 0; i < vl; i++)
@@ -588,6 +604,38 @@ package sph_tests_xlu_pkg;
     endfunction
   endclass
 
+  // Merges in every form, with vd on vs1, on vs2 and on both
+  class sph_test_xlu_merge extends sph_test_xlu;
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    virtual function void build();
+      longint unsigned base = ctx_base(0);
+      int sews[2] = '{64, 32};
+      int lmuls[3] = '{1, 2, 8};
+      use_ctx(0, base, base + WinSize);
+      add_random_regs(0, base);
+      foreach (sews[s]) begin
+        foreach (lmuls[l]) begin
+          int lmul = lmuls[l];
+          longint unsigned avl = vlmax(sews[s], lmul);
+          if (l == 1) avl = $urandom_range(avl - 1, 1);
+          add(0, rvv::vsetvli(5, 10, sews[s], lmul), avl);
+          add(0, rvv::opv(6'b010111, Opivv, 24, 8, 16, 0));
+          add(0, rvv::opv(6'b010111, Opivx, 16, 8, 12, 0), {$urandom(), $urandom()});
+          add(0, rvv::opv(6'b010111, Opivi, 8, 8, $urandom_range(31, 0), 0));
+          add(0, rvv::opv(6'b010111, Opfvf, 24, 16, 1, 0), 0, 0,
+              (lmul == 2) ? 64'h3f80_0000 : {$urandom(), $urandom()});
+          add(0, rvv::opv(6'b010111, Opivv, 16, 8, 16, 0));
+          add(0, rvv::opv(6'b010111, Opivv, 8, 8, 8, 0));
+          add(0, rvv::opv(6'b010111, Opivv, 24, 24, 16, 0));
+        end
+      end
+      add_dump(0, base + WinSize - dump_bytes());
+    endfunction
+  endclass
+
   // Every context reduces and compares at once
   class sph_test_xlu_all_ctx extends sph_test_xlu;
     function new(string name, virtual sph_tb_if vif);
@@ -692,6 +740,7 @@ package sph_tests_xlu_pkg;
     sph_test_xlu_scalar scalar;
     sph_test_xlu_mask_logic mask_logic;
     sph_test_xlu_all_ctx all_ctx;
+    sph_test_xlu_merge merge;
     sph_test_xlu_osum_neighbour osum_neighbour;
     case (name)
       "xlu_compare": begin
@@ -721,6 +770,10 @@ package sph_tests_xlu_pkg;
       "xlu_osum_neighbour": begin
         osum_neighbour = new(name, vif);
         return osum_neighbour;
+      end
+      "xlu_merge": begin
+        merge = new(name, vif);
+        return merge;
       end
       "xlu_all_ctx": begin
         all_ctx = new(name, vif);
