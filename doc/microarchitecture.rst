@@ -95,7 +95,8 @@ a reserved rounding mode (5 to 7). Encodings that RVV reserves, such as
        ``vcpop.m``, ``vfirst.m``, masked or not
    * - Moves
      - ``vmv.v.v``, ``vmv.v.x``, ``vmv.v.i``, ``vfmv.v.f``, which RVV
-       defines unmasked only, ``vid.v``, masked or not, ``vmv.s.x``,
+       defines unmasked only, ``vid.v``, masked or not, ``vmerge``
+       (``.vvm``, ``.vxm``, ``.vim``), ``vfmerge.vfm``, ``vmv.s.x``,
        ``vfmv.s.f`` and ``vmv1r.v``, ``vmv2r.v``, ``vmv4r.v``,
        ``vmv8r.v``
    * - Floating point
@@ -112,8 +113,8 @@ a reserved rounding mode (5 to 7). Encodings that RVV reserves, such as
 
 The ``.vi`` forms of the shifts take the immediate as unsigned, and every
 other ``.vi`` form sign-extends it, the unsigned compares included.
-``vrgather``, ``vcompress``, ``vmerge`` and ``vfmerge`` are legal RVV and
-are added by a later release. Until then they trap as illegal instructions.
+``vrgather`` and ``vcompress`` are legal RVV and are added by a later
+release. Until then they trap as illegal instructions.
 
 Reductions, ``vcpop.m`` and ``vfirst.m`` trap as illegal instructions when
 vstart is not 0, which RVV allows. A compare or a reduction may write any
@@ -295,6 +296,16 @@ own before the RAT is updated. Every micro-op carries the old destination in
 ``old_vd``, and commit of the last frees it. For ``vcpop.m`` and
 ``vfirst.m`` the ``scalar`` field holds vl, and for mask-register logic it
 holds ``{vstart, vl}`` (vl in bits ``VlW-1:0``).
+
+A merge is cracked into two micro-ops per register, both ``OpMv`` class
+moves in the lanes, each renaming vd. The first moves vs2 into the body of
+vd, unmasked. The second (``OpMerge``, masked) moves vs1 or the scalar into
+the elements whose mask bit is set and keeps the rest from the first. When
+vs1 is vd, the first moves vs1 and the second (``OpMergeInv``) moves vs2
+where the mask bit is clear, because the XLU sends it the inverted mask
+bits. Either way no micro-op reads a source after vd has been renamed, and
+the commit of the second frees the register of the first. Both micro-ops
+count their body in the element-operation counter.
 
 Memory descriptors
 ------------------

@@ -93,6 +93,9 @@ Directed tests
    * - ``xlu_mask_logic``
      - The eight mask-register operations with vl below VLMAX, and
        ``vmv<n>r.v`` for every n with vl below VLMAX
+   * - ``xlu_merge``
+     - ``vmerge`` in every form and ``vfmerge.vfm`` at SEW 32 and 64, LMUL
+       1 to 8, vl below VLMAX, with vd on vs1, on vs2 and on both
    * - ``xlu_all_ctx``
      - Reductions, compares and mask counts on every context at once
    * - ``xlu_osum_neighbour``
