@@ -395,6 +395,14 @@ module sph_issue_ctx
           crack_d.vs3_valid = 1'b1;
         end
       end
+      // Every register of a gather is written, because any index can reach
+      // any source register
+      KindGather: begin
+        crack_d.to_xlu = 1'b1;
+        crack_d.wait_xlu = 1'b1;
+        crack_d.vd_valid = 1'b1;
+        crack_d.old_valid = 1'b1;
+      end
       KindMaskLogic: begin
         crack_d.to_rs = 1'b1;
         crack_d.wait_lg = 1'b1;

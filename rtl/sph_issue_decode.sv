@@ -133,6 +133,7 @@ module sph_issue_decode
   localparam logic [5:0] F6Fredmin = 6'b000101;
   localparam logic [5:0] F6Fredmax = 6'b000111;
   localparam logic [5:0] F6Mvnr = 6'b100111;
+  localparam logic [5:0] F6Rgather = 6'b001100;
 
   // vs1 field of the unary encodings
   localparam logic [4:0] Vs1Id = 5'b10001;
@@ -585,6 +586,22 @@ module sph_issue_decode
 
   assign mlog_legal = mlog_hit && !vill_i;
 
+  // vrgather, with vd apart from both source groups
+  logic gather_hit;
+  logic gather_legal;
+  logic [2:0] gather_last;
+
+  assign gather_hit = (funct6 == F6Rgather) && (funct3 inside {Opivv, Opivx, Opivi});
+  assign gather_legal = gather_hit && !vill_i && aligned(
+      field_vd, lmul_log
+  ) && aligned(
+      field_vs2, lmul_log
+  ) && (!arith_vv || aligned(
+      field_vs1, lmul_log
+  )) && (field_vd != field_vs2) && !(arith_vv && (field_vd == field_vs1)) &&
+      !(!vm && (field_vd == '0));
+  assign gather_last = 3'((4'd1 << lmul_log) - 4'd1);
+
   // vmerge and vfmerge, two micro-ops per register
   logic merge_hit;
   logic merge_fp;
@@ -818,6 +835,7 @@ module sph_issue_decode
   logic red_sel;
   logic mlog_sel;
   logic merge_sel;
+  logic gather_sel;
   logic mvsx_sel;
   logic mvnr_sel;
   logic cfg_sel;
@@ -829,6 +847,7 @@ module sph_issue_decode
   assign red_sel = is_v && red_legal;
   assign mlog_sel = is_v && mlog_legal;
   assign merge_sel = is_v && merge_legal;
+  assign gather_sel = is_v && gather_legal;
   assign mvsx_sel = is_v && mvsx_legal;
   assign mvnr_sel = is_v && mvnr_legal;
   assign cfg_sel = is_v && cfg_hit;
@@ -894,6 +913,16 @@ module sph_issue_decode
       entry_o.scalar = XlenW'({vstart_i, vl_i});
       entry_o.uop_first = '0;
       entry_o.uop_last = '0;
+    end else if (gather_sel) begin
+      entry_o.kind = body_empty ? KindSingle : KindGather;
+      entry_o.op = arith_vv ? OpRgather : OpRgatherX;
+      entry_o.fu = FuXlu;
+      entry_o.masked = !vm;
+      entry_o.vs1_valid = arith_vv;
+      entry_o.vs2_valid = 1'b1;
+      entry_o.scalar = (funct3 == Opivi) ? XlenW'(field_vs1) : issue_i.rs1;
+      entry_o.uop_first = '0;
+      entry_o.uop_last = gather_last;
     end else if (merge_sel) begin
       entry_o.kind = body_empty ? KindSingle : KindMerge;
       entry_o.op = OpMerge;
@@ -941,7 +970,7 @@ module sph_issue_decode
       entry_o.trap = 1'b1;
     end
     if (!(entry_o.kind inside {KindArith, KindLoad, KindStore, KindCompare, KindReduce,
-                               KindMerge})) begin
+                               KindMerge, KindGather})) begin
       entry_o.uop_first = '0;
       entry_o.uop_last  = '0;
     end
@@ -975,6 +1004,7 @@ module sph_issue_decode
   assign vset_vill_o = cfg_vill;
   assign vset_vl_o = cfg_vl;
   assign vstart_we_o = arith_sel || scalar_sel || cmp_sel || red_sel || mlog_sel || merge_sel ||
+      gather_sel ||
       mvsx_sel ||
       mvnr_sel || mem_legal || cfg_sel || (csr_legal && csr_write && (csr_num == CsrVstart));
   assign vstart_o = csr_legal ? csr_vstart : '0;

@@ -14,7 +14,8 @@ package sph_issue_pkg;
     KindCompare,
     KindReduce,
     KindMaskLogic,
-    KindMerge
+    KindMerge,
+    KindGather
   } kind_e;
 
   // log2 of the elements in one register at EEW 32

@@ -27,6 +27,7 @@ rtl/sph_lane_group.sv
 rtl/sph_xlu_reduce.sv
 rtl/sph_xlu_fred.sv
 rtl/sph_xlu_scalar.sv
+rtl/sph_xlu_gather.sv
 rtl/sph_xlu_cmp.sv
 rtl/sph_xlu.sv
 rtl/sph_isc_layer.sv

@@ -39,7 +39,7 @@ module sph_xlu
   localparam int WqDepth = TagDepth;
   localparam int WqPtrW = $clog2(WqDepth);
   localparam int WqCountW = $clog2(WqDepth + 1);
-  localparam int NumSteps = 13;
+  localparam int NumSteps = 14;
   localparam int StepW = $clog2(NumSteps);
   localparam int HalfW = 32;
   localparam int Elems64 = MaxElemsPerReg / 2;
@@ -50,17 +50,20 @@ module sph_xlu
   localparam int StepSrc = 2;
   localparam int StepDrain = 6;
   localparam int StepOld = 7;
-  localparam int StepDest = 11;
-  localparam int StepFinish = 12;
+  localparam int StepGather = 11;
+  localparam int StepDest = 12;
+  localparam int StepFinish = 13;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     JobMaskDist,
     JobScalar,
     JobCompare,
-    JobReduce
+    JobReduce,
+    JobGather
   } job_kind_e;
 
   typedef enum logic [2:0] {
+    UseGather,
     UseMaskDist,
     UseMask,
     UseInit,
@@ -87,17 +90,20 @@ module sph_xlu
     preg_t vs1;
     preg_t vs2;
     preg_t v0;
-    vl_t vl;
+    logic by_scalar;
+    xlen_t scalar;
     reg_elem_t body_start;
     reg_elem_t body_end;
   } job_t;
 
   typedef struct packed {
-    ctx_t   ctx;
+    ctx_t ctx;
     epoch_t epoch;
-    logic   live;
-    use_e   use_kind;
-    row_t   row;
+    logic live;
+    use_e use_kind;
+    logic [1:0] gather_use;
+    logic [4:0] src;
+    row_t row;
   } tag_t;
 
   typedef struct packed {
@@ -131,7 +137,8 @@ module sph_xlu
       steps[StepOld+r] = writes_dest;
     end
     steps[StepDrain]  = writes_dest;
-    steps[StepDest]   = writes_dest;
+    steps[StepGather] = (job.kind == JobGather);
+    steps[StepDest]   = writes_dest || (job.kind == JobGather);
     steps[StepFinish] = 1'b1;
     return steps;
   endfunction
@@ -160,6 +167,8 @@ module sph_xlu
     issue_job.kind = JobMaskDist;
     if (is_compare(issue_all_uop_i.op)) begin
       issue_job.kind = JobCompare;
+    end else if (issue_all_uop_i.op inside {OpRgather, OpRgatherX}) begin
+      issue_job.kind = JobGather;
     end else if (issue_all_uop_i.fu == FuXlu) begin
       issue_job.kind = (issue_all_uop_i.op inside {OpMvXs, OpFmvFs, OpCpop, OpFirst}) ? JobScalar :
           JobReduce;
@@ -177,7 +186,8 @@ module sph_xlu
     issue_job.vs1 = issue_all_uop_i.vs1;
     issue_job.vs2 = issue_all_uop_i.vs2;
     issue_job.v0 = issue_all_uop_i.v0;
-    issue_job.vl = issue_all_uop_i.scalar[VlW-1:0];
+    issue_job.by_scalar = !issue_all_uop_i.vs1_valid;
+    issue_job.scalar = issue_all_uop_i.scalar;
     issue_job.body_start = issue_all_uop_i.body_start;
     issue_job.body_end = issue_all_uop_i.body_end;
   end
@@ -221,6 +231,49 @@ module sph_xlu
   xlen_t [NumCtx-1:0] report_value_q;
   logic [NumCtx-1:0][RowW-1:0] mask_q;
 
+  // Gather state seen by the gather datapath
+  logic [NumCtx-1:0] gather_start;
+  logic [NumCtx-1:0] gather_clear;
+  logic [NumCtx-1:0] gather_want;
+  logic [NumCtx-1:0] gather_grant;
+  logic [NumCtx-1:0] gather_done;
+  preg_t [NumCtx-1:0] gather_preg;
+  row_t [NumCtx-1:0] gather_row;
+  logic [NumCtx-1:0][1:0] gather_use;
+  logic [NumCtx-1:0][4:0] gather_src;
+  logic [NumCtx-1:0] head_sew64;
+  logic [NumCtx-1:0] head_by_scalar;
+  xlen_t [NumCtx-1:0] head_scalar;
+  preg_t [NumCtx-1:0] head_vs1;
+  preg_t [NumCtx-1:0] head_old;
+  logic [NumCtx-1:0][3:0] gather_count_q;
+  preg_t [NumCtx-1:0][7:0] gather_table_q;
+  logic [NumCtx-1:0][RowsPerReg-1:0][RowHalves-1:0] head_active;
+
+  // Active halves of one row of a job: in the body and, when masked, set in v0
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [RowHalves-1:0] row_active(job_t job, logic [RowW-1:0] mask, row_t row);
+    logic [RowHalves-1:0] active;
+    logic [RowHalves-1:0] mask32;
+    logic [ NumLanes-1:0] mask64;
+    mask32 = mask[{job.uop_idx, row}*RowHalves+:RowHalves];
+    mask64 = mask[{job.uop_idx, row}*NumLanes+:NumLanes];
+    for (int h = 0; h < RowHalves; h++) begin
+      reg_elem_t index;
+      logic mask_bit;
+      if (job.sew64) begin
+        index = reg_elem_t'(row) * reg_elem_t'(NumLanes) + reg_elem_t'(h / 2);
+        mask_bit = mask64[h/2];
+      end else begin
+        index = reg_elem_t'(row) * reg_elem_t'(RowHalves) + reg_elem_t'(h);
+        mask_bit = mask32[h];
+      end
+      active[h] = (index >= job.body_start) && (index < job.body_end) && (!job.masked || mask_bit);
+    end
+    return active;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   for (genvar c = 0; c < NumCtx; c++) begin : gen_ctx
     job_t [JobDepth-1:0] job_q;
     logic [JobPtrW-1:0] job_wr_ptr_q;
@@ -246,14 +299,15 @@ module sph_xlu
     assign head_valid = (job_count_q[c] != '0);
 
     // A compare's bits collect per context, so the next compare waits for the mask write
-    assign closes = job_push[c] && (issue_job.kind == JobCompare) && issue_job.last;
+    assign closes = job_push[c] && (issue_job.kind inside {JobCompare, JobGather}) &&
+        issue_job.last;
     assign xlu_issue_ready_o[c] = rst_ni && (job_count_q[c] != JobCountW'(JobDepth)) && !closed_q;
 
     // Pick the first step still to do
     assign todo = job_steps(job_head[c]) & ~done_q;
     assign step = first_step(todo);
     assign is_read = (step < StepW'(StepDrain)) ||
-        ((step >= StepW'(StepOld)) && (step < StepW'(StepDest)));
+        ((step >= StepW'(StepOld)) && (step < StepW'(StepGather)));
 
     always_comb begin
       step_preg[c] = job_head[c].vs2;
@@ -270,10 +324,36 @@ module sph_xlu
         step_preg[c] = job_head[c].vs1;
         step_row[c]  = '0;
         step_use[c]  = UseInit;
+      end else if (step == StepW'(StepGather)) begin
+        step_preg[c] = gather_preg[c];
+        step_row[c]  = gather_row[c];
+        step_use[c]  = UseGather;
       end else if (step >= StepW'(StepOld)) begin
         step_preg[c] = job_head[c].old_vd;
         step_row[c]  = row_t'(step - StepW'(StepOld));
         step_use[c]  = UseCopy;
+      end
+    end
+
+    // A gather starts once all its micro-ops have given their source registers
+    assign gather_start[c] = head_valid && (step == StepW'(StepGather)) && closed_q;
+    assign gather_grant[c] = rd_fire && (rd_ctx == ctx_t'(c)) && (step == StepW'(StepGather));
+    assign gather_clear[c] = job_pop[c] && (job_head[c].kind == JobGather);
+    assign head_sew64[c] = job_head[c].sew64;
+    assign head_by_scalar[c] = job_head[c].by_scalar;
+    assign head_scalar[c] = job_head[c].scalar;
+    assign head_vs1[c] = job_head[c].vs1;
+    assign head_old[c] = job_head[c].old_vd;
+
+    for (genvar r = 0; r < RowsPerReg; r++) begin : gen_active
+      assign head_active[c][r] = row_active(job_head[c], mask_q[c], row_t'(r));
+    end
+
+    // Keep the source registers of a gather, one per micro-op
+    always_ff @(posedge clk_i) begin
+      if (job_push[c] && (issue_job.kind == JobGather)) begin
+        gather_table_q[c][issue_job.uop_idx] <= issue_job.vs2;
+        if (issue_job.last) gather_count_q[c] <= 4'(issue_job.uop_idx) + 4'd1;
       end
     end
 
@@ -291,11 +371,12 @@ module sph_xlu
 
     // An FP reduction reads its next row once the last one is consumed
     assign fred_wait = (step_use[c] == UseFred) && (fred_busy[c] || tags_held[c]);
-    assign job_req[c] = head_valid && is_read && rows_ready && !fred_wait && !flushed[c];
+    assign job_req[c] = head_valid && rows_ready && !fred_wait && !flushed[c] &&
+        (is_read || (gather_start[c] && gather_want[c]));
 
     // Wait for reads, rows in flight and compare bits before the last steps
     assign idle = !tags_held[c] && !reduce_busy[c] && !fred_busy[c] && !scalar_busy[c];
-    assign reports = (job_head[c].kind inside {JobScalar, JobReduce}) ||
+    assign reports = (job_head[c].kind inside {JobScalar, JobReduce, JobGather}) ||
         ((job_head[c].kind == JobCompare) && job_head[c].last);
 
     always_comb begin
@@ -305,6 +386,8 @@ module sph_xlu
           step_done = rd_fire && (rd_ctx == ctx_t'(c));
         end else if (step == StepW'(StepDrain)) begin
           step_done = idle && !((job_head[c].kind == JobCompare) && cmp_pending[c]);
+        end else if (step == StepW'(StepGather)) begin
+          step_done = gather_done[c];
         end else if (step == StepW'(StepDest)) begin
           step_done = dest_ready;
         end else begin
@@ -346,7 +429,7 @@ module sph_xlu
         end
         done_q <= done_d;
         if (closes) closed_q <= 1'b1;
-        else if (cmp_clear[c]) closed_q <= 1'b0;
+        else if (cmp_clear[c] || (gather_clear[c] && job_head[c].last)) closed_q <= 1'b0;
       end
     end
 
@@ -428,6 +511,8 @@ module sph_xlu
     tag_new.epoch = job_head[rd_ctx].epoch;
     tag_new.live = 1'b1;
     tag_new.use_kind = step_use[rd_ctx];
+    tag_new.gather_use = gather_use[rd_ctx];
+    tag_new.src = gather_src[rd_ctx];
     tag_new.row = step_row[rd_ctx];
   end
 
@@ -522,27 +607,8 @@ module sph_xlu
 
   // Active halves of a reduction row
   logic [RowHalves-1:0] red_active;
-  logic [RowHalves-1:0] red_mask32;
-  logic [ NumLanes-1:0] red_mask64;
 
-  assign red_mask32 = mask_q[ret_tag.ctx][{ret_job.uop_idx, ret_tag.row}*RowHalves+:RowHalves];
-  assign red_mask64 = mask_q[ret_tag.ctx][{ret_job.uop_idx, ret_tag.row}*NumLanes+:NumLanes];
-
-  always_comb begin
-    for (int h = 0; h < RowHalves; h++) begin
-      reg_elem_t index;
-      logic mask_bit;
-      if (ret_job.sew64) begin
-        index = reg_elem_t'(ret_tag.row) * reg_elem_t'(NumLanes) + reg_elem_t'(h / 2);
-        mask_bit = red_mask64[h/2];
-      end else begin
-        index = reg_elem_t'(ret_tag.row) * reg_elem_t'(RowHalves) + reg_elem_t'(h);
-        mask_bit = red_mask32[h];
-      end
-      red_active[h] = (index >= ret_job.body_start) && (index < ret_job.body_end) &&
-          (!ret_job.masked || mask_bit);
-    end
-  end
+  assign red_active = row_active(ret_job, mask_q[ret_tag.ctx], ret_tag.row);
 
   sph_xlu_reduce u_reduce (
       .clk_i          (clk_i),
@@ -598,12 +664,45 @@ module sph_xlu
       .in_op_i        (ret_job.op),
       .in_sew64_i     (ret_job.sew64),
       .in_masked_i    (ret_job.masked),
-      .in_vl_i        (ret_job.vl),
+      .in_vl_i        (ret_job.scalar[VlW-1:0]),
       .in_mask_i      (mask_q[ret_tag.ctx]),
       .in_data_i      (ret_data),
       .result_o       (scalar_result),
       .busy_o         (scalar_busy),
       .stale_o        (scalar_stale)
+  );
+
+  // Gather datapath
+  logic [RowW-1:0] gather_row_data;
+
+  sph_xlu_gather u_gather (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flushed),
+      .start_i     (gather_start),
+      .clear_i     (gather_clear),
+      .sew64_i     (head_sew64),
+      .by_scalar_i (head_by_scalar),
+      .scalar_i    (head_scalar),
+      .count_i     (gather_count_q),
+      .vs1_i       (head_vs1),
+      .old_i       (head_old),
+      .table_i     (gather_table_q),
+      .active_i    (head_active),
+      .want_o      (gather_want),
+      .preg_o      (gather_preg),
+      .row_o       (gather_row),
+      .use_o       (gather_use),
+      .src_o       (gather_src),
+      .grant_i     (gather_grant),
+      .reads_held_i(tags_held),
+      .done_o      (gather_done),
+      .ret_valid_i (ret_live && (ret_tag.use_kind == UseGather)),
+      .ret_ctx_i   (ret_tag.ctx),
+      .ret_use_i   (ret_tag.gather_use),
+      .ret_src_i   (ret_tag.src),
+      .ret_data_i  (ret_data),
+      .merged_o    (gather_row_data)
   );
 
   // Compare bits, packed at the copy of old row 0
@@ -638,7 +737,9 @@ module sph_xlu
     wq_new.preg  = ret_job.vd;
     wq_new.row   = ret_tag.row;
     wq_new.data  = ret_data;
-    if (ret_tag.row == '0) begin
+    if (ret_tag.use_kind == UseGather) begin
+      wq_new.data = gather_row_data;
+    end else if (ret_tag.row == '0) begin
       if (ret_job.kind == JobCompare) begin
         wq_new.data = cmp_row;
       end else if (ret_job.sew64) begin
@@ -649,7 +750,8 @@ module sph_xlu
     end
   end
 
-  assign wq_push = ret_live && (ret_tag.use_kind == UseCopy);
+  assign wq_push = ret_live && ((ret_tag.use_kind == UseCopy) ||
+                               ((ret_tag.use_kind == UseGather) && (ret_tag.gather_use == 2'd2)));
 
   // Write queue to every lane group at once
   wq_entry_t [WqDepth-1:0] wq_q;

@@ -322,6 +322,20 @@ package sph_tests_xlu_pkg;
         return 1;
       end
 
+      // vrgather, 0 for an index at or past VLMAX
+      if (funct6 == 6'b001100 && (funct3 inside {Opivv, Opivx, Opivi})) begin
+        longint unsigned values[$];
+        longint unsigned vlmax = model.get_vlmax(ctx);
+        op1 = (funct3 == Opivi) ? longint'(vs1) : req.rs1;
+        for (longint unsigned i = 0; i < vl; i++) begin
+          longint unsigned index = (funct3 == Opivv) ? get_elem(ctx, vs1, i, sew) : op1;
+          values.push_back((index < vlmax) ? get_elem(ctx, vs2, index, sew) : 0);
+        end
+        foreach (values[i]) if (active(ctx, vm, i)) set_elem(ctx, vd, i, sew, values[i]);
+        predicted++;
+        return 1;
+      end
+
       // vmerge and vfmerge
       if (funct6 == 6'b010111 && !vm && (funct3 inside {Opivv, Opivx, Opivi, Opfvf})) begin
         longint unsigned values[$];
@@ -636,6 +650,40 @@ package sph_tests_xlu_pkg;
     endfunction
   endclass
 
+  // Register gathers in every form, indices past VLMAX included
+  class sph_test_xlu_gather extends sph_test_xlu;
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    virtual function void build();
+      longint unsigned base = ctx_base(0);
+      longint unsigned idx_base = base + 4 * group_bytes(8);
+      int sews[2] = '{64, 32};
+      int lmuls[3] = '{1, 2, 8};
+      use_ctx(0, base, base + WinSize);
+      add_random_regs(0, base);
+      foreach (sews[s]) begin
+        foreach (lmuls[l]) begin
+          int lmul = lmuls[l];
+          longint unsigned limit = vlmax(sews[s], lmul);
+          longint unsigned avl = (l == 1) ? $urandom_range(limit - 1, 1) : limit;
+          for (longint unsigned i = 0; i < limit; i++)
+          preload_elem(idx_base + i * (sews[s] / 8), sews[s], $urandom_range(limit + limit / 8, 0));
+          add(0, rvv::vsetvli(5, 10, sews[s], lmul), avl);
+          add(0, rvv::vle(sews[s], 16, 11), idx_base);
+          add(0, rvv::opv(6'b001100, Opivv, 24, 8, 16, l % 2));
+          add(0, rvv::vse(sews[s], 24, 13), idx_base + group_bytes(8));
+          add(0, rvv::opv(6'b001100, Opivx, 24, 8, 12, (l + 1) % 2),
+              (l == 2) ? limit + 3 : $urandom_range(limit - 1, 0));
+          add(0, rvv::opv(6'b001100, Opivi, 16, 8, $urandom_range(31, 0), l % 2));
+          idx_base += 2 * group_bytes(8);
+        end
+      end
+      add_dump(0, base + WinSize - dump_bytes());
+    endfunction
+  endclass
+
   // Every context reduces and compares at once
   class sph_test_xlu_all_ctx extends sph_test_xlu;
     function new(string name, virtual sph_tb_if vif);
@@ -741,6 +789,7 @@ package sph_tests_xlu_pkg;
     sph_test_xlu_mask_logic mask_logic;
     sph_test_xlu_all_ctx all_ctx;
     sph_test_xlu_merge merge;
+    sph_test_xlu_gather gather;
     sph_test_xlu_osum_neighbour osum_neighbour;
     case (name)
       "xlu_compare": begin
@@ -770,6 +819,10 @@ package sph_tests_xlu_pkg;
       "xlu_osum_neighbour": begin
         osum_neighbour = new(name, vif);
         return osum_neighbour;
+      end
+      "xlu_gather": begin
+        gather = new(name, vif);
+        return gather;
       end
       "xlu_merge": begin
         merge = new(name, vif);

@@ -161,7 +161,7 @@ bind sph_xlu sph_xlu_check #(
     .issue_ctx(issue_all_uop_i.ctx),
     .issue_epoch(issue_all_uop_i.epoch),
     .issue_rob(issue_all_uop_i.rob),
-    .issue_report        ((issue_job.kind inside {JobScalar, JobReduce}) ||
+    .issue_report        ((issue_job.kind inside {JobScalar, JobReduce, JobGather}) ||
                           ((issue_job.kind == JobCompare) && issue_job.last)),
     .issue_mask(issue_job.masked && (issue_job.kind inside {JobMaskDist, JobCompare})),
     .xlu_issue_ready_o(xlu_issue_ready_o),
