@@ -109,12 +109,15 @@ a reserved rounding mode (5 to 7). Encodings that RVV reserves, such as
        ``vfcvt.rtz.xu.f.v``, ``vfcvt.rtz.x.f.v``, ``vfcvt.f.xu.v``,
        ``vfcvt.f.x.v``, masked or not
    * - Cross-lane
-     - ``vmv.x.s``, ``vfmv.f.s``
+     - ``vmv.x.s``, ``vfmv.f.s``, ``vrgather`` (``.vv``, ``.vx``, ``.vi``),
+       masked or not
 
 The ``.vi`` forms of the shifts take the immediate as unsigned, and every
 other ``.vi`` form sign-extends it, the unsigned compares included.
-``vrgather`` and ``vcompress`` are legal RVV and are added by a later
-release. Until then they trap as illegal instructions.
+``vcompress.vm`` is legal RVV and is added by a later release. Until then
+it traps as an illegal instruction. ``vrgather`` traps when vd overlaps vs2
+or, for ``.vv``, vs1, as RVV reserves. Its ``.vi`` immediate and ``.vx``
+scalar are unsigned indices, and an index at or past VLMAX gives 0.
 
 Reductions, ``vcpop.m`` and ``vfirst.m`` trap as illegal instructions when
 vstart is not 0, which RVV allows. A compare or a reduction may write any
@@ -272,7 +275,7 @@ every row-ready bit of the new ``vd`` in every lane group.
      -
      - yes
      - the XLU
-   * - ``vmv.x.s`` and other XLU work
+   * - ``vrgather``, ``vmv.x.s`` and other XLU work
      -
      -
      - yes
@@ -440,12 +443,17 @@ need them, in this order:
      - Wait until every read of the context has returned, its rows have
        left the datapaths and, for a compare, every lane group has sent
        every row of every micro-op.
+   * - Gather
+     - ``vrgather``
+     - For each row ``r`` of the destination: read row ``r`` of ``vs1``
+       (``.vv`` only), read each source row that an active index reaches,
+       read row ``r`` of ``old_vd`` and write row ``r`` of ``vd``.
    * - Old rows
      - last micro-op of a compare or reduction
      - Read rows 0 to 3 of ``old_vd`` and write them to ``vd``, row 0 with
        the packed compare bits or with element 0 replaced by the result.
    * - Destination
-     - last micro-op of a compare or reduction
+     - last micro-op of a compare or reduction, every gather micro-op
      - Wait until all four rows of ``vd`` are ready in every lane group.
    * - Finish
      - every job
@@ -486,6 +494,17 @@ cycles, rounded by the micro-op's ``frm``) or to the FP misc datapath for
 ``vfredmin`` and ``vfredmax`` (2 cycles). The contexts take turns, so up to
 ``NumCtx`` reductions share the adder. The next row is read only after the
 buffer is empty.
+
+A ``vrgather`` with LMUL ``m`` always has ``m`` micro-ops, one per
+destination register, none dropped, because any index can reach any source
+register. Each micro-op carries one register of the vs2 group in ``vs2``,
+which the XLU keeps in a table per context, and the first micro-op starts
+only when the last has arrived. The context then accepts no further
+cross-lane micro-op until the last gather micro-op is done. Each destination
+row keeps its decoded indices (in range, source row, position) and collects
+the picked elements as the source rows return. Active elements past VLMAX
+become 0, and inactive, prestart and tail elements keep the old value. A
+gather micro-op reads at most 1 + 4m + 1 rows per destination row.
 
 For ``vmv.x.s`` and ``vfmv.f.s`` the XLU reports element 0 of ``vs2``
 (sign-extended at SEW 32 for ``vmv.x.s``, NaN-boxed for ``vfmv.f.s``) on

@@ -96,6 +96,9 @@ Directed tests
    * - ``xlu_merge``
      - ``vmerge`` in every form and ``vfmerge.vfm`` at SEW 32 and 64, LMUL
        1 to 8, vl below VLMAX, with vd on vs1, on vs2 and on both
+   * - ``xlu_gather``
+     - ``vrgather`` in every form at SEW 32 and 64, LMUL 1 to 8, masked and
+       not, vl below VLMAX, indices and a scalar past VLMAX
    * - ``xlu_all_ctx``
      - Reductions, compares and mask counts on every context at once
    * - ``xlu_osum_neighbour``
