@@ -25,6 +25,7 @@ module sph_xlu_check
     input vrf_rd_t                                           xlu_lg_rd_o,
     input logic    [NumLg-1:0]                               lg_xlu_rd_ready_i,
     input logic    [NumLg-1:0]                               lg_xlu_rdata_valid_i,
+    input logic    [NumLg-1:0]                               lg_xlu_wr_ready_i,
     input vrf_wr_t [NumLg-1:0]                               xlu_lg_wr_o,
 
     input logic     mask_valid,
@@ -35,7 +36,8 @@ module sph_xlu_check
     input rob_idx_t done_rob,
 
     input logic [            NumCtx-1:0][$clog2(JobDepth+1)-1:0] job_count_q,
-    input logic [$clog2(TagDepth+1)-1:0]                         tag_count_q
+    input logic [$clog2(TagDepth+1)-1:0]                         tag_count_q,
+    input logic [$clog2(TagDepth+1)-1:0]                         wq_count_q
 );
 
   localparam int ModelDepth = 32;
@@ -136,6 +138,14 @@ module sph_xlu_check
       TagDepth + 1
   ))'(TagDepth));
 
+  // Every read keeps room for its copy write, so returns never overflow the write queue
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (32'(tag_count_q) + 32'(wq_count_q)) <= TagDepth);
+
+  // Writes go out only when every lane group takes them
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      xlu_lg_wr_o[0].valid |-> &lg_xlu_wr_ready_i);
+
   // One result per job, in order within a context
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       done_valid |->
@@ -177,5 +187,7 @@ bind sph_xlu sph_xlu_check #(
     .done_ctx(xlu_ctu_done_o.ctx),
     .done_rob(xlu_ctu_done_o.rob),
     .job_count_q(job_count_q),
-    .tag_count_q(tag_count_q)
+    .tag_count_q(tag_count_q),
+    .wq_count_q(wq_count_q),
+    .lg_xlu_wr_ready_i(lg_xlu_wr_ready_i)
 );
