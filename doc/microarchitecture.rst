@@ -524,8 +524,9 @@ Latency beside an ordered sum
 
 A ``vfredosum`` of one context never holds the XLU for another context. It
 requests the read port once per row, only after its row buffer has drained
-(16 or 32 elements, at least 7 cycles each), and its adds leave the issue
-slot free in the 6 cycles each add is in flight. Every read step of another
+and its previous read has returned (each active element takes at least 7
+cycles), and its adds leave the issue slot free in the 6 cycles each add is
+in flight. Every read step of another
 context therefore waits at most one cycle for the ordered sum's read, on top
 of the arbitration among the contexts that do request. An integer reduction
 of ``m`` source registers needs ``4m + 5`` read steps (the start value, the
