@@ -228,7 +228,7 @@ module sph_xlu_gather
         for (int p = 0; p < RowHalves; p++) begin
           if (index_q[c][p].valid && (index_q[c][p].src == ret_src_i)) begin
             if (sew64_i[c]) begin
-              acc_q[c][(p/2)*WordW+:WordW] <= ret_data_i[(index_q[c][p].pos)*WordW+:WordW];
+              acc_q[c][(p/2)*WordW+:WordW] <= ret_data_i[index_q[c][p].pos[ElemShift64-1:0]*WordW+:WordW];
             end else begin
               acc_q[c][p*HalfW+:HalfW] <= ret_data_i[index_q[c][p].pos*HalfW+:HalfW];
             end
