@@ -11,4 +11,5 @@ dv/tests/sph_tests_lanes_pkg.sv
 dv/tests/sph_lane_rate_probe.sv
 dv/tests/sph_tests_dispatch_pkg.sv
 dv/tests/sph_tests_prog_pkg.sv
+dv/tests/sph_tests_xlu_directed_pkg.sv
 dv/tb/sph_tb.sv

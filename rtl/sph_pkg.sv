@@ -152,6 +152,7 @@ package sph_pkg;
     OpMaxu,
     OpMax,
     OpMerge,
+    OpMergeInv,
     OpMv,
     OpId,
     OpMvSx,
@@ -422,8 +423,9 @@ package sph_pkg;
     ctx_t ctx;
     epoch_t epoch;
     rob_idx_t rob;
-    preg_t vd;
+    logic [2:0] uop_idx;
     row_t row;
+    lg_halves_t active;
     lg_halves_t bits;
   } cmp_bits_t;
 

@@ -1169,6 +1169,9 @@ package sph_tb_pkg;
     // Run the model with the extended load and store forms
     bit mem_extended_legal = 0;
 
+    // Run the model with the cross-lane subset
+    bit xlu_extended_legal = 0;
+
     // Default window layout, one MiB per context
     localparam longint unsigned WinStart = 64'h0000_0012_3400_0000;
     localparam longint unsigned WinStride = 64'h0000_0000_0100_0000;
@@ -1198,6 +1201,12 @@ package sph_tb_pkg;
 
     virtual task final_checks();
     endtask
+
+    // Let a test give the result of an instruction the reference does not model
+    virtual function bit predict(int ctx, core_issue_t req, output sph_ref_result_t res);
+      res = '{default: 0};
+      return 0;
+    endfunction
 
     // Skip an instruction that trapped
     virtual task on_trap(int ctx, int index, sph_ref_result_t res, inout int resume);
@@ -1388,6 +1397,7 @@ package sph_tb_pkg;
       model = new();
       model.arith_extended_legal = arith_extended_legal;
       model.mem_extended_legal = mem_extended_legal;
+      model.xlu_extended_legal = xlu_extended_legal;
       foreach (cores[c]) cores[c].model = model;
       foreach (ctx_used[c]) if (ctx_used[c]) model.set_window(c, win_base[c], win_bound[c]);
       mem.written.delete();
@@ -1555,6 +1565,7 @@ package sph_tb_pkg;
       model.reset();
       build();
       model.mem_extended_legal = mem_extended_legal;
+      if (xlu_extended_legal) model.xlu_extended_legal = 1;
       sph_tb_log::info("phase: configure");
       configure_contexts();
       sph_tb_log::info("phase: run");

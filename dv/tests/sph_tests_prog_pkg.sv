@@ -24,6 +24,8 @@ package sph_tests_prog_pkg;
     function new(string name, virtual sph_tb_if vif);
       super.new(name, vif);
       arith_extended_legal = 1;
+      mem_extended_legal   = 1;
+      xlu_extended_legal   = 1;
     endfunction
 
     // Read one trace into a window, a memory image, steps and expected bytes
@@ -140,8 +142,6 @@ package sph_tests_prog_pkg;
     virtual function void build();
       longint unsigned ctx_lo[NumCtx];
       longint unsigned ctx_hi[NumCtx];
-      model.mem_extended_legal = 1;
-      model.xlu_extended_legal = 1;
       foreach (ctx_lo[c]) begin
         ctx_lo[c] = '1;
         ctx_hi[c] = 0;
