@@ -857,17 +857,6 @@ module sph_xlu
   end
 
   assign xlu_ctu_done_o.valid = done_valid_q;
-  assign xlu_ctu_done_o.ctx = out_id_q.ctx;
-  assign xlu_ctu_done_o.epoch = out_id_q.epoch;
-  assign xlu_ctu_done_o.rob = out_id_q.rob;
-  assign xlu_ctu_done_o.scalar = out_result_q[XlenW-1:0];
-
-  // No VRF writes until compare packing and reductions are added
-  assign xlu_lg_wr_o = '0;
-
-  logic unused_inputs;
-  assign unused_inputs = ^{lg_xlu_wr_ready_i, lg_xlu_cmp_i, ctu_all_flush_i, cfg_all_ctx_i,
-                           issue_all_uop_i, arb_credit};
   assign xlu_ctu_done_o.ctx = done_ctx_q;
   assign xlu_ctu_done_o.epoch = done_epoch_q;
   assign xlu_ctu_done_o.rob = done_rob_q;
@@ -887,6 +876,6 @@ module sph_xlu
       report_stale;
 
   logic unused_inputs;
-  assign unused_inputs = ^{lg_xlu_rdata_valid_i, issue_all_uop_i, arb_grant, ret_job};
+  assign unused_inputs = ^{lg_xlu_rdata_valid_i, issue_all_uop_i, arb_grant, ret_job, arb_credit};
 
 endmodule
