@@ -803,10 +803,6 @@ package sph_tests_xlu_pkg;
       expect_trap(rvv::vfred_vs(F6Fredosum, 4, 8, 16), 0, 7);
       expect_trap(rvv::vfmv_f_s(6, 8), 0, 6);
 
-      // The context goes on with legal cross-lane work
-      add(0, rvv::vred_vs(F6Redsum, 4, 8, 16));
-      keep_regs(4, 1);
-
       // FP16, reserved and fractional LMUL all set vill, and then everything traps
       for (int k = 0; k < 3; k++) begin
         int sews [3] = '{16, 64, 32};
@@ -822,6 +818,11 @@ package sph_tests_xlu_pkg;
         expect_trap(rvv::vmv_nr_r(1, 4, 8));
         expect_trap(rvv::vrgather_vi(24, 8, 1));
       end
+
+      // The context goes on with legal cross-lane work
+      set_vtype(64, 2, vlmax(64, 2) - 1);
+      add(0, rvv::vred_vs(F6Redsum, 4, 8, 16));
+      keep_regs(4, 1);
       set_vtype(32, 1, 11);
       add(0, rvv::vmcmp(F6Mflt, Opfvv, 4, 8, 16));
       keep_regs(4, 1);
