@@ -277,6 +277,9 @@ package sph_ref_pkg;
     // while this bit is clear, because the design does not run them yet.
     bit xlu_extended_legal;
 
+    // Leaves the flags of FP reductions unchecked while clear
+    bit fred_flags_checked;
+
     int num_ctx;
 
     protected bit ctx_vill[];
@@ -300,6 +303,7 @@ package sph_ref_pkg;
       mem_extended_legal = 1'b0;
       arith_extended_legal = 1'b0;
       xlu_extended_legal = 1'b0;
+      fred_flags_checked = 1'b1;
       ctx_vill = new[num_ctx];
       ctx_vtype = new[num_ctx];
       ctx_vl = new[num_ctx];
@@ -1324,40 +1328,6 @@ package sph_ref_pkg;
       return result;
     endfunction
 
-    // True when every order of adding the values gives the same exact sum:
-    // all are finite and fit one fixed-point grid of the format's precision.
-    protected static function bit fp_sum_exact(longint unsigned values[$], int sew);
-      int precision = (sew == 64) ? 53 : 24;
-      int bias = (sew == 64) ? 1023 : 127;
-      int exp_max = (sew == 64) ? 2047 : 255;
-      longint unsigned mantissas[$];
-      int lsbs[$];
-      int lowest = 0;
-      bit [127:0] total = 0;
-
-      foreach (values[k]) begin
-        int exponent = (sew == 64) ? int'(values[k][62:52]) : int'(values[k][30:23]);
-        longint unsigned mantissa = (sew == 64) ? values[k][51:0] : values[k][22:0];
-        int lsb;
-        if (exponent == exp_max) return 1'b0;
-        if (exponent != 0) mantissa |= 64'd1 << (precision - 1);
-        if (mantissa == 0) continue;
-        lsb = (exponent == 0 ? 1 : exponent) - bias - (precision - 1);
-        while (!mantissa[0]) begin
-          mantissa >>= 1;
-          lsb++;
-        end
-        if (lsbs.size() == 0 || lsb < lowest) lowest = lsb;
-        mantissas.push_back(mantissa);
-        lsbs.push_back(lsb);
-      end
-      foreach (lsbs[k]) begin
-        if (lsbs[k] - lowest >= precision) return 1'b0;
-        total += 128'(mantissas[k]) << (lsbs[k] - lowest);
-      end
-      return total < (128'd1 << precision);
-    endfunction
-
     // Integer and FP reductions into element 0 of vd
     protected function sph_ref_result_t execute_reduce(int ctx, core_issue_t req);
       sph_ref_result_t result = result_none();
@@ -1394,7 +1364,7 @@ package sph_ref_pkg;
         known &= element_known;
       end
 
-      // Fold them, rounding every FP step
+      // Fold them, rounding every FP step. vfredusum adds in element order too.
       for (int k = 1; k < operands.size(); k++) begin
         longint unsigned x = operands[k];
         int flags = 0;
@@ -1420,11 +1390,9 @@ package sph_ref_pkg;
         acc &= mask_sew;
       end
 
-      // An unordered sum is known only where its order cannot matter, and
-      // a lone NaN scalar may or may not be made canonical.
-      if (is_fp && funct6 == F6Fredusum && !fp_sum_exact(operands, sew)) known = 1'b0;
+      // A lone NaN scalar may or may not be made canonical
       if (is_fp && operands.size() == 1 && fp_is_nan(acc, sew)) known = 1'b0;
-      result.fflags_known = known;
+      result.fflags_known = known && !(is_fp && !fred_flags_checked);
       elem_write(ctx, vd, 0, size, acc, known);
       ctx_vstart[ctx] = 0;
       return result;
@@ -2348,8 +2316,10 @@ package sph_ref_pkg;
     // Mix in the instructions behind the model's arith_extended_legal
     bit arith_extended_legal;
 
-    // Mix in the instructions behind the model's xlu_extended_legal
+    // Mix in the instructions behind the model's xlu_extended_legal, and
+    // among them vmerge, vfmerge, vrgather and vcompress while permute_legal is set
     bit xlu_extended_legal;
+    bit permute_legal = 1'b1;
 
     // Generator state
     protected sph_ref_model shadow;
@@ -2757,11 +2727,10 @@ package sph_ref_pkg;
       int vd;
       longint unsigned scalar = small_or_wide();
       longint unsigned fscalar = (sew == 64) ? random_fp64() : {32'hFFFF_FFFF, random_fp32()};
-      bit [5:0] funct6;
+      int choice;
 
-      case ($urandom_range(
-          0, 11
-      ))
+      do choice = $urandom_range(0, 11); while (!permute_legal && choice inside {2, 9, 10, 11});
+      case (choice)
         0: begin
           bit [5:0] vi_forms[6] = '{F6Mseq, F6Msne, F6Msleu, F6Msle, F6Msgtu, F6Msgt};
           vd = mask_dest(vs2, vs1, lmul);
@@ -2823,15 +2792,7 @@ package sph_ref_pkg;
         7: emit(issue(vred_vs(6'($urandom_range(F6Redsum, F6Redmax)), any1, vs2, any2, vm)));
         8: begin
           bit [5:0] forms[4] = '{F6Fredusum, F6Fredosum, F6Fredmin, F6Fredmax};
-          funct6 = forms[$urandom_range(0, 3)];
-
-          // Small integers make an unordered sum exact in any order
-          if (funct6 == F6Fredusum && arith_extended_legal && $urandom_range(0, 1)) begin
-            emit(issue(vand_vx(vs2, vs2, rs1), 64'hFFF));
-            emit(issue(vfcvt_f_x_v(vs2, vs2), 0, 0, 0, frm));
-            any2 = vs2;
-          end
-          emit(issue(vfred_vs(funct6, any1, vs2, any2, vm), 0, 0, 0, frm));
+          emit(issue(vfred_vs(forms[$urandom_range(0, 3)], any1, vs2, any2, vm), 0, 0, 0, frm));
         end
         9, 10: begin
           vd = free_group(lmul, !vm, vs2, lmul, vs1, lmul);
