@@ -1417,6 +1417,9 @@ package sph_ref_pkg;
       if (vd % lmul != 0 || vs2 % lmul != 0) return result_illegal();
       if (funct3 == Opivv && vs1 % lmul != 0) return result_illegal();
 
+      // RVV reserves a destination over a source
+      if (vd == vs2 || (funct3 == Opivv && vd == vs1)) return result_illegal();
+
       // Read every source first, then write the body
       for (longint unsigned i = 0; i < ctx_vl[ctx]; i++) begin
         bit index_known = 1'b1;
@@ -2317,9 +2320,9 @@ package sph_ref_pkg;
     bit arith_extended_legal;
 
     // Mix in the instructions behind the model's xlu_extended_legal, and
-    // among them vmerge, vfmerge, vrgather and vcompress while permute_legal is set
+    // vcompress among them while compress_legal is set
     bit xlu_extended_legal;
-    bit permute_legal = 1'b1;
+    bit compress_legal = 1'b1;
 
     // Generator state
     protected sph_ref_model shadow;
@@ -2729,7 +2732,7 @@ package sph_ref_pkg;
       longint unsigned fscalar = (sew == 64) ? random_fp64() : {32'hFFFF_FFFF, random_fp32()};
       int choice;
 
-      do choice = $urandom_range(0, 11); while (!permute_legal && choice inside {2, 9, 10, 11});
+      do choice = $urandom_range(0, 11); while (!compress_legal && choice == 11);
       case (choice)
         0: begin
           bit [5:0] vi_forms[6] = '{F6Mseq, F6Msne, F6Msleu, F6Msle, F6Msgtu, F6Msgt};

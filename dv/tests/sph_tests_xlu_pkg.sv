@@ -432,10 +432,13 @@ package sph_tests_xlu_pkg;
     endfunction
   endclass
 
-  // vrgather and vcompress
+  // vrgather, and vcompress after it
   class sph_test_xlu_gather extends sph_test_xlu;
-    function new(string name, virtual sph_tb_if vif);
+    bit with_compress;
+
+    function new(string name, virtual sph_tb_if vif, bit with_compress);
       super.new(name, vif);
+      this.with_compress = with_compress;
     endfunction
 
     // Indices below VLMAX, at its edge and far past it
@@ -490,6 +493,7 @@ package sph_tests_xlu_pkg;
       add(0, rvv::vrgather_vv(vd, 8, 16));
       keep_regs(vd, lmul);
 
+      if (!with_compress) return;
       add(0, rvv::vcompress_vm(vd, 8, 4));
       keep_regs(vd, lmul);
       add(0, rvv::vcompress_vm(vd, 16, 0));
@@ -816,6 +820,11 @@ package sph_tests_xlu_pkg;
       expect_trap(rvv::vmerge_vim(0, 8, 3));
       expect_trap(rvv::vrgather_vv(0, 8, 16, 0));
 
+      // Gathers over their own sources
+      expect_trap(rvv::vrgather_vv(8, 8, 16));
+      expect_trap(rvv::vrgather_vv(16, 8, 16, 0));
+      expect_trap(rvv::vrgather_vx(8, 8, 14), 1);
+
       // Encodings RVV reserves
       expect_trap(rvv::opv(F6Mand, Opmvv, 3, 1, 2, 1'b0));
       expect_trap(rvv::opv(F6Compress, Opmvv, 24, 8, 4, 1'b0));
@@ -857,22 +866,21 @@ package sph_tests_xlu_pkg;
     endfunction
   endclass
 
-  // Random streams over the whole subset on every context, or without
-  // vmerge, vfmerge, vrgather and vcompress
+  // Random streams over the whole subset on every context, or without vcompress
   class sph_test_xlu_random extends sph_test_random_stream;
-    bit with_permutes;
+    bit with_compress;
 
-    function new(string name, virtual sph_tb_if vif, bit with_permutes);
+    function new(string name, virtual sph_tb_if vif, bit with_compress);
       super.new(name, vif);
       arith_extended_legal = 1;
-      this.with_permutes   = with_permutes;
+      this.with_compress   = with_compress;
     endfunction
 
     virtual function void build();
       model.xlu_extended_legal = 1;
       model.fred_flags_checked = FredFlagsChecked;
       progs.xlu_extended_legal = 1;
-      progs.permute_legal = with_permutes;
+      progs.compress_legal = with_compress;
       super.build();
     endfunction
   endclass
@@ -1021,7 +1029,11 @@ package sph_tests_xlu_pkg;
         return reduce;
       end
       "xlu_gather": begin
-        gather = new(name, vif);
+        gather = new(name, vif, 0);
+        return gather;
+      end
+      "xlu_compress": begin
+        gather = new(name, vif, 1);
         return gather;
       end
       "xlu_scalar": begin
@@ -1040,7 +1052,7 @@ package sph_tests_xlu_pkg;
         random = new(name, vif, 1);
         return random;
       end
-      "xlu_random_no_permute": begin
+      "xlu_random_no_compress": begin
         random = new(name, vif, 0);
         return random;
       end
