@@ -269,22 +269,22 @@ Rename arbitration
 
 Rename picks one context per cycle by weighted deficit round robin with a
 cost of one micro-op. A context requests when its head micro-op has every
-resource it needs. A context whose head waits only on a shared pool (a
-shared physical register, or a shared RS entry in a bank where the context
-has reached its minimum) still counts as a requester, gains credit and claims
-the pool. While a claim stands, no context with less credit takes a shared
-register or a shared RS entry from the claimed pool, so the next one freed
-goes to the claiming context with the most credit. A claim is dropped when
+resource it needs. A context whose head waits only on shared pools (a shared
+physical register, a shared RS entry in a bank where the context has reached
+its minimum, or a shared store data slot) still counts as a requester, gains
+credit and claims those pools. While a claim stands, no context with less
+credit takes a shared register, RS entry or slot from a claimed pool, so the
+next one freed goes to the claiming context with the most credit. A claim is dropped when
 the context dispatches, or when its head no longer waits only on shared
 pools. Allocations inside a context's own minimum (private registers, RS
-entries below the minimum) are never held back. Each bank reports on
-``rs_issue_shared[g][ctx]`` that the context's next entry would be a shared
-one and on ``rs_issue_wait[g][ctx]`` that it waits only for the shared part.
+entries and store data slots below the minimum) are never held back. Each
+bank reports on ``rs_issue_shared[g][ctx]`` that the context's next entry
+would be a shared one and on ``rs_issue_wait[g][ctx]`` that it waits only
+for the shared part. The LSQ reports the same for store data slots on
+``lsq_issue_sdb_shared[ctx]`` and ``lsq_issue_sdb_wait[ctx]``.
 
 A context without a request keeps its credit but gains nothing past its burst
 credit (``ARB[15:8]``). Credits are held in 10 bits and saturate at 1023.
-Store data slots have no claim. A context whose store waits for a slot is
-neither a requester nor a claimant until the LSQ's credit covers it.
 
 Memory descriptors
 ------------------

@@ -40,6 +40,8 @@ module sph_issue
     input  moq_idx_t  [NumCtx-1:0]      lsq_issue_moq_tail_i,
     output logic                        issue_lsq_valid_o,
     input  logic      [NumCtx-1:0][2:0] lsq_issue_sdb_credit_i,
+    input  logic      [NumCtx-1:0]      lsq_issue_sdb_shared_i,
+    input  logic      [NumCtx-1:0]      lsq_issue_sdb_wait_i,
     input  fof_done_t                   lsq_issue_fof_i,
 
     // Cross-lane unit
@@ -113,6 +115,8 @@ module sph_issue
       .issue_lg_alloc_o      (issue_lg_alloc_o),
       .issue_lsq_valid_o     (issue_lsq_valid_o),
       .lsq_issue_sdb_credit_i(lsq_issue_sdb_credit_i),
+      .lsq_issue_sdb_shared_i(lsq_issue_sdb_shared_i),
+      .lsq_issue_sdb_wait_i  (lsq_issue_sdb_wait_i),
       .issue_xlu_valid_o     (issue_xlu_valid_o),
       .xlu_issue_ready_i     (xlu_issue_ready_i),
       .issue_cfg_stall_o     (issue_cfg_stall_o)

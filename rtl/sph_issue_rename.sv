@@ -31,6 +31,8 @@ module sph_issue_rename
     output preg_alloc_t                          issue_lg_alloc_o,
     output logic                                 issue_lsq_valid_o,
     input  logic        [NumCtx-1:0][       2:0] lsq_issue_sdb_credit_i,
+    input  logic        [NumCtx-1:0]             lsq_issue_sdb_shared_i,
+    input  logic        [NumCtx-1:0]             lsq_issue_sdb_wait_i,
     output logic                                 issue_xlu_valid_o,
     input  logic        [NumCtx-1:0]             xlu_issue_ready_i,
 
@@ -125,6 +127,9 @@ module sph_issue_rename
   logic [NumCtx-1:0] rs_ok;
   logic [NumCtx-1:0] rs_shared;
   logic [NumCtx-1:0] rs_wait;
+  logic [NumCtx-1:0] sdb_ok;
+  logic [NumCtx-1:0] sdb_shared;
+  logic [NumCtx-1:0] sdb_wait;
   logic [NumCtx-1:0] own_ok;
   preg_t [NumCtx-1:0] new_vd;
   preg_t [NumCtx-1:0] read_vs1;
@@ -188,9 +193,13 @@ module sph_issue_rename
         if (!rs_issue_ready_i[g][c] && !rs_issue_wait_i[g][c]) rs_wait[c] = 1'b0;
       end
 
+      // A store data slot, from the minimum or the shared part
+      sdb_ok[c] = !crack_i[c].store || (lsq_issue_sdb_credit_i[c] != '0);
+      sdb_shared[c] = crack_i[c].store && lsq_issue_sdb_shared_i[c];
+      sdb_wait[c] = crack_i[c].store && lsq_issue_sdb_wait_i[c];
+
       // Resources that no other context can hold
-      own_ok[c] = !ctu_issue_rob_full_i[c] && (!crack_i[c].to_xlu || xlu_issue_ready_i[c]) &&
-          (!crack_i[c].store || (lsq_issue_sdb_credit_i[c] != '0));
+      own_ok[c] = !ctu_issue_rob_full_i[c] && (!crack_i[c].to_xlu || xlu_issue_ready_i[c]);
 
       new_vd[c] = priv_any[c] ? priv_pick[c] : shared_pick;
       read_vs1[c] = rat_q[c][crack_i[c].vs1];
@@ -206,9 +215,11 @@ module sph_issue_rename
   // one cycle after the wait starts, which keeps them off the arbitration path.
   logic [NumCtx-1:0] preg_claim_q;
   logic [NumCtx-1:0] rs_claim_q;
+  logic [NumCtx-1:0] sdb_claim_q;
   logic [NumCtx-1:0] shared_only;
   logic [NumCtx-1:0] preg_claim;
   logic [NumCtx-1:0] rs_claim;
+  logic [NumCtx-1:0] sdb_claim;
   logic [NumCtx-1:0] outranked;
   logic [NumCtx-1:0] arb_req;
   logic [NumCtx-1:0] arb_wait;
@@ -217,9 +228,10 @@ module sph_issue_rename
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       shared_only[c] = candidate[c] && own_ok[c] && (preg_ok[c] || preg_wait[c]) &&
-          (rs_ok[c] || rs_wait[c]);
+          (rs_ok[c] || rs_wait[c]) && (sdb_ok[c] || sdb_wait[c]);
       preg_claim[c] = shared_only[c] && preg_shared[c] && (preg_wait[c] || preg_claim_q[c]);
       rs_claim[c] = shared_only[c] && rs_shared[c] && (rs_wait[c] || rs_claim_q[c]);
+      sdb_claim[c] = shared_only[c] && sdb_shared[c] && (sdb_wait[c] || sdb_claim_q[c]);
     end
   end
 
@@ -228,11 +240,13 @@ module sph_issue_rename
       outranked[c] = 1'b0;
       for (int w = 0; w < NumCtx; w++) begin
         if ((w != c) && (arb_credit[w] > arb_credit[c]) &&
-            ((preg_claim_q[w] && preg_shared[c]) || (rs_claim_q[w] && rs_shared[c]))) begin
+            ((preg_claim_q[w] && preg_shared[c]) || (rs_claim_q[w] && rs_shared[c]) ||
+             (sdb_claim_q[w] && sdb_shared[c]))) begin
           outranked[c] = 1'b1;
         end
       end
-      arb_req[c]  = candidate[c] && own_ok[c] && preg_ok[c] && rs_ok[c] && !outranked[c];
+      arb_req[c] = candidate[c] && own_ok[c] && preg_ok[c] && rs_ok[c] && sdb_ok[c] &&
+          !outranked[c];
       arb_wait[c] = shared_only[c] && !arb_req[c];
     end
   end
@@ -277,9 +291,11 @@ module sph_issue_rename
     if (!rst_ni) begin
       preg_claim_q <= '0;
       rs_claim_q   <= '0;
+      sdb_claim_q  <= '0;
     end else begin
       preg_claim_q <= preg_claim & ~crack_take_o & ~flush_i;
       rs_claim_q   <= rs_claim & ~crack_take_o & ~flush_i;
+      sdb_claim_q  <= sdb_claim & ~crack_take_o & ~flush_i;
     end
   end
 

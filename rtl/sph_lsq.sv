@@ -19,6 +19,8 @@ module sph_lsq
     input  logic                        issue_lsq_valid_i,
     input  uop_t                        issue_all_uop_i,
     output logic      [NumCtx-1:0][2:0] lsq_issue_sdb_credit_o,
+    output logic      [NumCtx-1:0]      lsq_issue_sdb_shared_o,
+    output logic      [NumCtx-1:0]      lsq_issue_sdb_wait_o,
     output fof_done_t                   lsq_issue_fof_o,
 
     output lsq_done_t  lsq_ctu_done_o,
@@ -349,6 +351,8 @@ module sph_lsq
       .disp_valid_i     (issue_lsq_valid_i),
       .disp_uop_i       (issue_all_uop_i),
       .credit_o         (lsq_issue_sdb_credit_o),
+      .shared_o         (lsq_issue_sdb_shared_o),
+      .wait_o           (lsq_issue_sdb_wait_o),
       .xfer_i           (lg_lsq_xfer_i),
       .look_moq_i       (sdb_look_moq),
       .look_uop_i       (sdb_look_uop),

@@ -16,6 +16,8 @@ module sph_lsq_sdb
     input  logic                   disp_valid_i,
     input  uop_t                   disp_uop_i,
     output logic [NumCtx-1:0][2:0] credit_o,
+    output logic [NumCtx-1:0]      shared_o,
+    output logic [NumCtx-1:0]      wait_o,
 
     // Transfer rows
     input xfer_data_t [NumLg-1:0] xfer_i,
@@ -99,6 +101,10 @@ module sph_lsq_sdb
       credit = (avail < room) ? avail : room;
       if (credit < 0) credit = '0;
       credit_o[c] = (credit > 7) ? 3'd7 : credit[2:0];
+
+      // Tell rename whether the next slot is a shared one and whether only the shared part is short
+      shared_o[c] = (held[c] >= (SdbCntW + 1)'(cfg_i[c].sdb_min));
+      wait_o[c]   = shared_o[c] && (credit == 0) && (room > 0);
     end
   end
 

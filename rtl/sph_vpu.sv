@@ -75,6 +75,8 @@ module sph_vpu
   logic [NumCtx-1:0] lsq_issue_desc_ready;
   moq_idx_t [NumCtx-1:0] lsq_issue_moq_tail;
   logic [NumCtx-1:0][2:0] lsq_issue_sdb_credit;
+  logic [NumCtx-1:0] lsq_issue_sdb_shared;
+  logic [NumCtx-1:0] lsq_issue_sdb_wait;
   fof_done_t lsq_issue_fof;
 
   // Lane groups
@@ -145,6 +147,8 @@ module sph_vpu
       .lsq_issue_moq_tail_i  (lsq_issue_moq_tail),
       .issue_lsq_valid_o     (issue_lsq_valid),
       .lsq_issue_sdb_credit_i(lsq_issue_sdb_credit),
+      .lsq_issue_sdb_shared_i(lsq_issue_sdb_shared),
+      .lsq_issue_sdb_wait_i  (lsq_issue_sdb_wait),
       .lsq_issue_fof_i       (lsq_issue_fof),
       .issue_xlu_valid_o     (issue_xlu_valid),
       .xlu_issue_ready_i     (xlu_issue_ready),
@@ -251,6 +255,8 @@ module sph_vpu
       .issue_lsq_valid_i     (issue_lsq_valid),
       .issue_all_uop_i       (issue_all_uop),
       .lsq_issue_sdb_credit_o(lsq_issue_sdb_credit),
+      .lsq_issue_sdb_shared_o(lsq_issue_sdb_shared),
+      .lsq_issue_sdb_wait_o  (lsq_issue_sdb_wait),
       .lsq_issue_fof_o       (lsq_issue_fof),
       .lsq_ctu_done_o        (lsq_ctu_done),
       .lsq_all_store_err_o   (lsq_all_store_err),
