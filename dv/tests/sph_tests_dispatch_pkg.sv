@@ -50,12 +50,18 @@ package sph_tests_dispatch_pkg;
       longint unsigned src = base + round * 64'h4000;
       longint unsigned dst = base + 64'h4_0000 + round * 64'h8000;
       int ops = $urandom_range(12, 6);
-      held_lines.push_back(src + $urandom_range(int'(group_bytes(8) / LineBytes) - 1, 0
-                           ) * LineBytes);
+      int lines = int'(group_bytes(8) / LineBytes);
+      int held = (round == 0) ? 0 : $urandom_range(lines - 1, 0);
+      held_lines.push_back(src + held * LineBytes);
       preload_fp(src, 64, vlmax(64, 8));
 
       add(ctx, rvv::vsetvli(5, 10, 64, 8), vlmax(64, 8) - $urandom_range(7, 0));
       add(ctx, rvv::vle(64, 8, 11), src);
+
+      // Reads of vl take ROB entries only, so the ROB fills behind the held first line
+      if (round == 0) begin
+        for (int k = 0; k < RobEntries; k++) add(ctx, rvv::csrr(6, CsrVl));
+      end
       for (int i = 0; i < ops; i++) begin
         case ($urandom_range(
             4, 0
