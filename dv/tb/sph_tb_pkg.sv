@@ -1202,12 +1202,6 @@ package sph_tb_pkg;
     virtual task final_checks();
     endtask
 
-    // Let a test give the result of an instruction the reference does not model
-    virtual function bit predict(int ctx, core_issue_t req, output sph_ref_result_t res);
-      res = '{default: 0};
-      return 0;
-    endfunction
-
     // Skip an instruction that trapped
     virtual task on_trap(int ctx, int index, sph_ref_result_t res, inout int resume);
       sph_tb_log::info($sformatf(

@@ -71,7 +71,7 @@ package sph_tests_gather_pkg;
           '{32, 64, 1},
           '{32, 64, 4}
       };
-      model.mem_extended_legal = 1;
+      mem_extended_legal = 1;
       use_ctx(0, base, base + WinSize);
       preload_bytes(table_at, TableBytes);
       preload_fp(base + 64'h5_0000, 64, vlmax(64, 8));
@@ -121,7 +121,7 @@ package sph_tests_gather_pkg;
       longint unsigned base = ctx_base(0);
       longint unsigned table_at = base + TableOffset;
       longint unsigned first = base + 64'h8_0000;
-      model.mem_extended_legal = 1;
+      mem_extended_legal = 1;
       use_ctx(0, base, first);
       bounds = '{base + WinSize, base + WinSize + 64'h1000};
       preload_bytes(table_at, TableBytes);
@@ -180,7 +180,7 @@ package sph_tests_gather_pkg;
       longint unsigned index_at = base;
       longint unsigned table_at = base + TableOffset;
       longint unsigned count = vlmax(64, 8);
-      model.mem_extended_legal = 1;
+      mem_extended_legal = 1;
       use_ctx(0, base, base + WinSize);
       foreach (ports[p]) begin
         ports[p].lat_min   = 40;
@@ -280,7 +280,7 @@ package sph_tests_gather_pkg;
     endfunction
 
     virtual function void build();
-      model.mem_extended_legal = 1;
+      mem_extended_legal = 1;
       for (int c = 0; c < contexts; c++) begin
         longint unsigned base = ctx_base(c);
         longint unsigned table_at = base + TableOffset;
@@ -332,7 +332,7 @@ package sph_tests_gather_pkg;
     virtual function void build();
       longint unsigned base = ctx_base(0);
       longint unsigned src = base + 64'h1_0000;
-      model.mem_extended_legal = 1;
+      mem_extended_legal = 1;
       use_ctx(0, base, base + WinSize);
       preload_bytes(src, 4 * group_bytes(8));
 
@@ -370,7 +370,7 @@ package sph_tests_gather_pkg;
       longint unsigned out = base + 64'h4_0000;
       longint unsigned old_at = base + 64'h6_0000;
       int sew_list[4] = '{64, 32, 32, 64};
-      model.mem_extended_legal = 1;
+      mem_extended_legal = 1;
       use_ctx(0, base, base + WinSize);
       preload_bytes(table_at, TableBytes);
       preload_fp(old_at, 64, vlmax(64, 8));
@@ -417,7 +417,7 @@ package sph_tests_gather_pkg;
       longint unsigned table_at = base + TableOffset;
       longint unsigned values_at = base + 64'h6_0000;
       longint unsigned out = base + 64'h4_0000;
-      model.mem_extended_legal = 1;
+      mem_extended_legal = 1;
       use_ctx(0, base, base + WinSize);
       preload_bytes(table_at, TableBytes);
       preload_fp(values_at, 64, vlmax(64, 8));
@@ -456,7 +456,7 @@ package sph_tests_gather_pkg;
       longint unsigned src = base + 64'h1_0000;
       longint unsigned count = vlmax(64, 8);
       longint unsigned middle = count / 2 + longint'($urandom_range(7, 0));
-      model.mem_extended_legal = 1;
+      mem_extended_legal = 1;
       use_ctx(0, base, base + WinSize);
       preload_fp(src, 64, 2 * count);
       add_read_error((src + 8 * middle) & ~64'(LineBytes - 1), AxiRespSlverr);

@@ -130,8 +130,8 @@ package sph_tests_iso_pkg;
       add(ctx, rvv::vsetvli(5, 10, sew, 8), vlmax(sew, 8));
       case (kernel[ctx])
         KernelGather: begin
-          model.mem_extended_legal = 1;
-          cores[ctx].unbuilt_note  = "indexed loads are not built, the gather kernel cannot run";
+          mem_extended_legal = 1;
+          cores[ctx].unbuilt_note = "indexed loads are not built, the gather kernel cannot run";
           preload_bytes(base + TableOffset, TableBytes);
           preload_indices(ctx, base + IdxOffset, 2 * vlmax(64, 8));
           add(ctx, rvv::vle(64, 16, 11), base + IdxOffset);
