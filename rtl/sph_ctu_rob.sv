@@ -208,6 +208,7 @@ module sph_ctu_rob
       // Take the scalar only from a report the entry waits for, because mask jobs may report too
       if (xlu_hit && state_q[e].xlu_pending) begin
         state_d[e].xlu_pending = 1'b0;
+        state_d[e].fflags = state_d[e].fflags | xlu_rob_done_i.fflags;
         if (!info_q[e].has_scalar) begin
           state_d[e].scalar = xlu_rob_done_i.scalar;
         end

@@ -444,6 +444,7 @@ package sph_pkg;
     epoch_t epoch;
     rob_idx_t rob;
     xlen_t scalar;
+    fflags_t fflags;
   } xlu_done_t;
 
   // Completion, LSQ to CTU

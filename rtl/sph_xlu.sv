@@ -207,6 +207,9 @@ module sph_xlu
   logic [NumCtx-1:0] fred_busy;
   logic [NumCtx-1:0] fred_stale;
   xlen_t [NumCtx-1:0] fred_acc;
+  logic [NumCtx-1:0] fred_flags_take;
+  fflags_t [NumCtx-1:0] fred_flags;
+  fflags_t [NumCtx-1:0] report_flags_q;
   logic [NumCtx-1:0] scalar_busy;
   logic [NumCtx-1:0] scalar_stale;
   logic [NumCtx-1:0] wq_stale;
@@ -458,8 +461,12 @@ module sph_xlu
         report_rob_q[c]   <= job_head[c].rob;
         report_epoch_q[c] <= job_head[c].epoch;
         report_value_q[c] <= (job_head[c].kind == JobScalar) ? scalar_result[c] : '0;
+        report_flags_q[c] <= fred_flags[c];
       end
     end
+
+    // Hand the reduction flags accrued so far to this report
+    assign fred_flags_take[c] = job_pop[c] && reports;
   end
 
   // Pick a context, one row step per grant
@@ -654,6 +661,8 @@ module sph_xlu
       .row_active_i   (red_active),
       .row_data_i     (ret_data),
       .acc_o          (fred_acc),
+      .flags_take_i   (fred_flags_take),
+      .flags_o        (fred_flags),
       .busy_o         (fred_busy),
       .stale_o        (fred_stale)
   );
@@ -821,6 +830,7 @@ module sph_xlu
   epoch_t done_epoch_q;
   rob_idx_t done_rob_q;
   xlen_t done_value_q;
+  fflags_t done_flags_q;
 
   always_comb begin
     report_any  = 1'b0;
@@ -853,6 +863,7 @@ module sph_xlu
       done_epoch_q <= report_epoch_q[report_pick];
       done_rob_q   <= report_rob_q[report_pick];
       done_value_q <= report_value_q[report_pick];
+      done_flags_q <= report_flags_q[report_pick];
     end
   end
 
@@ -861,6 +872,7 @@ module sph_xlu
   assign xlu_ctu_done_o.epoch = done_epoch_q;
   assign xlu_ctu_done_o.rob = done_rob_q;
   assign xlu_ctu_done_o.scalar = done_value_q;
+  assign xlu_ctu_done_o.fflags = done_flags_q;
 
   // Work of an older epoch held for the context
   logic [NumCtx-1:0] report_stale;

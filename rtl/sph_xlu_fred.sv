@@ -25,8 +25,13 @@ module sph_xlu_fred
     input logic   [     RowW-1:0] row_data_i,
 
     output xlen_t [NumCtx-1:0] acc_o,
-    output logic  [NumCtx-1:0] busy_o,
-    output logic  [NumCtx-1:0] stale_o
+
+    // Flags accrued since the last report of the context
+    input  logic    [NumCtx-1:0] flags_take_i,
+    output fflags_t [NumCtx-1:0] flags_o,
+
+    output logic [NumCtx-1:0] busy_o,
+    output logic [NumCtx-1:0] stale_o
 );
 
   localparam int HalfW = 32;
@@ -333,9 +338,40 @@ module sph_xlu_fred
 
   assign acc_o = acc_q;
 
-  // The completion port has no flags field, so FP reduction flags are not accrued
-  logic unused_flags;
+  // Accrue the flags of each finished step until the context's next report takes them
+  fflags_t fma_flags;
+  fflags_t misc_flags;
+  fflags_t [NumCtx-1:0] flags_q;
 
-  assign unused_flags = ^{fma64_flags, fma32_flags, misc64_flags, misc32_flags, ctu_all_flush_i};
+  assign fma_flags  = fma_done.sew64 ? fma64_flags : fma32_flags;
+  assign misc_flags = misc_done.sew64 ? misc64_flags : misc32_flags;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_flags
+    fflags_t flags_new;
+
+    always_comb begin
+      flags_new = '0;
+      if (fma_done.valid && (fma_done.ctx == ctx_t'(c))) flags_new = flags_new | fma_flags;
+      if (misc_done.valid && (misc_done.ctx == ctx_t'(c))) flags_new = flags_new | misc_flags;
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        flags_q[c] <= '0;
+      end else if (ctu_all_flush_i.valid && (ctu_all_flush_i.ctx == ctx_t'(c))) begin
+        flags_q[c] <= '0;
+      end else begin
+        flags_q[c] <= (flags_take_i[c] ? '0 : flags_q[c]) | flags_new;
+      end
+    end
+  end
+
+  assign flags_o = flags_q;
+
+  // Only the flush's context is used here
+  logic unused_flush;
+
+  assign unused_flush = ^{ctu_all_flush_i.vtype, ctu_all_flush_i.vill, ctu_all_flush_i.vl,
+                          ctu_all_flush_i.vstart};
 
 endmodule

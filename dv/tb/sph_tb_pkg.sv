@@ -1040,6 +1040,9 @@ package sph_tb_pkg;
         vif.core_vpu_trap_ack[ctx] = 1;
         trap_taken = 0;
         hook_busy = 1;
+
+        // Withdraw an offer from the trap shadow, as the core flushes it with the trap
+        valid = 0;
         fork
           handle_trap(index, res);
         join_none
