@@ -128,6 +128,7 @@ module sph_issue_rename
   logic [NumCtx-1:0] rs_shared;
   logic [NumCtx-1:0] rs_wait;
   logic [NumCtx-1:0] sdb_ok;
+  logic [NumCtx-1:0][2:0] sdb_need;
   logic [NumCtx-1:0] sdb_shared;
   logic [NumCtx-1:0] sdb_wait;
   logic [NumCtx-1:0] own_ok;
@@ -193,8 +194,11 @@ module sph_issue_rename
         if (!rs_issue_ready_i[g][c] && !rs_issue_wait_i[g][c]) rs_wait[c] = 1'b0;
       end
 
-      // A store data slot, from the minimum or the shared part
-      sdb_ok[c] = !crack_i[c].store || (lsq_issue_sdb_credit_i[c] != '0);
+      // Store data slots, from the minimum or the shared part
+      // An indexed store also takes the slots of its index rows, one per register of indices.
+      sdb_need[c] = 3'd1;
+      if (crack_i[c].idx_valid) sdb_need[c] = (crack_i[c].idx_rows > 4'd4) ? 3'd3 : 3'd2;
+      sdb_ok[c] = !crack_i[c].store || (lsq_issue_sdb_credit_i[c] >= sdb_need[c]);
       sdb_shared[c] = crack_i[c].store && lsq_issue_sdb_shared_i[c];
       sdb_wait[c] = crack_i[c].store && lsq_issue_sdb_wait_i[c];
 
