@@ -1032,17 +1032,17 @@ package sph_tb_pkg;
     task drive();
       if (issue_fire) accept();
 
-      // Acknowledge a trap, then let the test decide where to resume
+      // Withdraw an offer from the trap shadow a cycle before the acknowledge, as the core flushes it
       vif.core_vpu_trap_ack[ctx] = 0;
-      if (trap_taken) begin
+      if (trap_taken && valid && !issue_fire) begin
+        valid = 0;
+      end else if (trap_taken) begin
+        // Acknowledge the trap, then let the test decide where to resume
         int index = trap_index;
         sph_ref_result_t res = trap_res;
         vif.core_vpu_trap_ack[ctx] = 1;
         trap_taken = 0;
         hook_busy = 1;
-
-        // Withdraw an offer from the trap shadow, as the core flushes it with the trap
-        valid = 0;
         fork
           handle_trap(index, res);
         join_none

@@ -93,6 +93,7 @@ package sph_tests_lanes_pkg;
 
     function new(string name, virtual sph_tb_if vif);
       super.new(name, vif);
+      mem_extended_legal = 1;
     endfunction
 
     // Fill a register whole so that every element has a known old value

@@ -12,6 +12,8 @@ module sph_issue_check
     input logic        [NumCtx-1:0] issue_core_ready_i,
     input logic        [NumCtx-1:0] issue_desc_valid_i,
     input logic        [NumCtx-1:0] desc_ready_i,
+    input flush_t                   flush_i,
+    input logic        [NumCtx-1:0] trap_ack_i,
 
     // Dispatch
     input logic                                 alloc_valid_i,
@@ -185,8 +187,22 @@ module sph_issue_check
   else $error("map names a register that its context does not own");
 
   // Core issue channel protocol
+  // Between a trap and its acknowledge the core may withdraw an offer, so the hold rule is off there.
+  logic [NumCtx-1:0] trap_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trap_wait_q <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        if (flush_i.valid && (flush_i.ctx == ctx_t'(c))) trap_wait_q[c] <= 1'b1;
+        else if (trap_ack_i[c]) trap_wait_q[c] <= 1'b0;
+      end
+    end
+  end
+
   for (genvar c = 0; c < NumCtx; c++) begin : gen_core
-    assert property ((core_issue_valid_i[c] && !issue_core_ready_i[c]) |=>
+    assert property ((core_issue_valid_i[c] && !issue_core_ready_i[c] && !trap_wait_q[c]) |=>
                      (core_issue_valid_i[c] && $stable(
         core_issue_i[c]
     )))
@@ -218,6 +234,8 @@ bind sph_issue sph_issue_check u_issue_check (
     .issue_core_ready_i(issue_core_ready_o),
     .issue_desc_valid_i(issue_lsq_desc_valid_o),
     .desc_ready_i      (lsq_issue_desc_ready_i),
+    .flush_i           (ctu_all_flush_i),
+    .trap_ack_i        (core_issue_trap_ack_i),
     .alloc_valid_i     (issue_ctu_alloc_o.valid),
     .alloc_ctx_i       (issue_ctu_alloc_o.ctx),
     .alloc_wait_lsq_i  (issue_ctu_alloc_o.wait_lsq),
