@@ -6,6 +6,8 @@ rtl/check/sph_cfg_check.sv
 rtl/check/sph_lane_group_check.sv
 rtl/check/sph_rs_bank_check.sv
 rtl/check/sph_lsq_check.sv
+rtl/check/sph_lsq_wrport_check.sv
+rtl/check/sph_lsq_sdb_check.sv
 formal/sph_wdrr_arb_props.sv
 formal/sph_isc_props.sv
 formal/sph_ctu_rob_props.sv

@@ -63,6 +63,7 @@ module sph_lsq
 );
 
   import sph_lsq_pkg::*;
+  import sph_lsq_st_pkg::*;
 
   localparam int CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
 
@@ -99,9 +100,10 @@ module sph_lsq
   logic [NumCtx-1:0] srt_cnt_valid;
   moq_idx_t [NumCtx-1:0] srt_cnt_moq;
   uop_idx_t [NumCtx-1:0] srt_cnt_uop;
-  logic [CtxIdxW-1:0] sort_last_q;
+  localparam int SortReqW = $clog2(2 * NumCtx);
+  logic [SortReqW-1:0] sort_last_q;
   logic sort_found;
-  logic [CtxIdxW-1:0] sort_sel;
+  logic [SortReqW-1:0] sort_sel;
 
   // Read ports
   logic [NumPorts-1:0][NumCtx-1:0] port_req_valid;
@@ -123,28 +125,32 @@ module sph_lsq
   moq_idx_t [NumCtx-1:0] sdb_look_moq;
   uop_idx_t [NumCtx-1:0] sdb_look_uop;
   logic [NumCtx-1:0] sdb_look_ready;
-  st_info_t [NumCtx-1:0] drain_info;
-  logic drain_valid;
-  sdb_idx_t drain_slot;
-  ctx_t drain_ctx;
-  moq_idx_t drain_moq;
-  uop_idx_t drain_uop;
-  logic drain_take;
-  logic drain_free;
-  sdb_idx_t drain_free_slot;
-  logic [NumLg-1:0] sdb_rd_en;
-  sdb_idx_t sdb_rd_slot;
-  row_t [NumLg-1:0] sdb_rd_row;
-  lg_row_data_t [NumLg-1:0] sdb_rd_data;
-  logic drain_uop_done;
-  ctx_t drain_uop_ctx;
-  moq_idx_t drain_uop_moq;
-  logic [NumPorts-1:0] open_valid;
-  wr_burst_t open_burst;
-  logic [NumPorts-1:0] open_ready;
-  logic [NumPorts-1:0] line_valid;
-  wr_line_t line;
-  wr_done_t [NumPorts-1:0] wr_done;
+  logic [NumCtx-1:0] st_head_valid;
+  st_slot_t [NumCtx-1:0] st_head;
+  logic [NumCtx-1:0] st_take;
+  moq_idx_t [NumCtx-1:0] st_look_moq;
+  st_desc_t [NumCtx-1:0] st_desc;
+  logic [NumCtx-1:0] st_rd_req;
+  sdb_idx_t [NumCtx-1:0] st_rd_slot;
+  row_t [NumCtx-1:0] st_rd_row;
+  logic [NumCtx-1:0] st_rd_gnt;
+  lg_row_data_t [NumLg-1:0] st_rd_data;
+  logic [NumCtx-1:0] st_free;
+  sdb_idx_t [NumCtx-1:0] st_free_slot;
+  moq_idx_t [NumCtx-1:0] st_free_moq;
+  logic [NumCtx-1:0] st_grp_valid;
+  isc_in_t [NumCtx-1:0] st_grp;
+  logic [NumCtx-1:0] st_grp_ready;
+  logic [NumCtx-1:0] st_srt_valid;
+  logic [NumCtx-1:0][NumPorts-1:0] st_offer_valid;
+  st_offer_t [NumCtx-1:0] st_offer;
+  st_lines_t [NumCtx-1:0] st_lines;
+  logic [NumCtx-1:0] st_grant;
+  logic [NumCtx-1:0] st_taken;
+  logic [NumPorts-1:0][NumCtx-1:0] port_offer_valid;
+  logic [NumPorts-1:0][NumCtx-1:0] port_grant;
+  logic [NumPorts-1:0][NumCtx-1:0] port_taken;
+  st_done_t [NumPorts-1:0] wr_done;
   store_err_t [NumPorts-1:0] wr_err;
 
   // Reports
@@ -206,12 +212,12 @@ module sph_lsq
         .sdb_look_moq_o  (sdb_look_moq[c]),
         .sdb_look_uop_o  (sdb_look_uop[c]),
         .sdb_look_ready_i(sdb_look_ready[c]),
-        .drain_look_moq_i(drain_moq),
-        .drain_info_o    (drain_info[c]),
-        .drain_uop_done_i(drain_uop_done && (drain_uop_ctx == ctx_t'(c))),
-        .drain_uop_moq_i (drain_uop_moq),
-        .burst_inc_i     ((|(open_valid & open_ready)) && (open_burst.ctx == ctx_t'(c))),
-        .burst_inc_moq_i (open_burst.moq),
+        .drain_look_moq_i(st_look_moq[c]),
+        .drain_info_o    (st_desc[c]),
+        .drain_uop_done_i(st_free[c]),
+        .drain_uop_moq_i (st_free_moq[c]),
+        .burst_inc_i     (st_grant[c]),
+        .burst_inc_moq_i (st_offer[c].moq),
         .burst_dec_i     (burst_dec[c]),
         .burst_dec_moq_i (burst_dec_moq),
         .rpt_valid_o     (rpt_valid[c]),
@@ -258,8 +264,43 @@ module sph_lsq
         .req_ready_i    (req_ready[c])
     );
 
-    assign grp_ready[c] = isc_lsq_ready_i && sort_found && (sort_sel == CtxIdxW'(c));
-    assign srt_valid[c] = isc_lsq_valid_i && (isc_lsq_i.ctx == ctx_t'(c)) && !ctx_flush[c];
+    assign grp_ready[c] = isc_lsq_ready_i && sort_found && (sort_sel == SortReqW'(c));
+    assign srt_valid[c] = isc_lsq_valid_i && !isc_lsq_i.store && (isc_lsq_i.ctx == ctx_t'(c))
+        && !ctx_flush[c];
+    assign st_grp_ready[c] = isc_lsq_ready_i && sort_found && (sort_sel == SortReqW'(NumCtx + c));
+    assign st_srt_valid[c] = isc_lsq_valid_i && isc_lsq_i.store && (isc_lsq_i.ctx == ctx_t'(c));
+
+    sph_lsq_drain u_drain (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .ctx_i        (ctx_t'(c)),
+        .cfg_i        (cfg_all_ctx_i[c]),
+        .epoch_i      (ctu_all_epoch_i[c]),
+        .flush_i      (ctx_flush[c]),
+        .slot_valid_i (st_head_valid[c]),
+        .slot_i       (st_head[c]),
+        .slot_take_o  (st_take[c]),
+        .look_moq_o   (st_look_moq[c]),
+        .desc_i       (st_desc[c]),
+        .rd_req_o     (st_rd_req[c]),
+        .rd_slot_o    (st_rd_slot[c]),
+        .rd_row_o     (st_rd_row[c]),
+        .rd_gnt_i     (st_rd_gnt[c]),
+        .rd_data_i    (st_rd_data),
+        .free_o       (st_free[c]),
+        .free_slot_o  (st_free_slot[c]),
+        .free_moq_o   (st_free_moq[c]),
+        .grp_valid_o  (st_grp_valid[c]),
+        .grp_o        (st_grp[c]),
+        .grp_ready_i  (st_grp_ready[c]),
+        .srt_valid_i  (st_srt_valid[c]),
+        .srt_i        (isc_lsq_i),
+        .offer_valid_o(st_offer_valid[c]),
+        .offer_o      (st_offer[c]),
+        .lines_o      (st_lines[c]),
+        .grant_i      (st_grant[c]),
+        .taken_i      (st_taken[c])
+    );
 
     for (genvar p = 0; p < NumPorts; p++) begin : gen_link
       assign port_req_valid[p][c] = req_valid[c][p];
@@ -269,6 +310,17 @@ module sph_lsq
       assign ctx_look_uop[c][p] = port_look_uop[p][c];
       assign port_look_info[p][c] = ctx_look_info[c][p];
       assign ctx_line_done[c][p] = port_line_done[p][c];
+      assign port_offer_valid[p][c] = st_offer_valid[c][p];
+    end
+  end
+
+  // Grants and copies of each context, from whichever port took its burst
+  always_comb begin
+    st_grant = '0;
+    st_taken = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      st_grant |= port_grant[p];
+      st_taken |= port_taken[p];
     end
   end
 
@@ -308,25 +360,25 @@ module sph_lsq
     );
 
     sph_lsq_wrport u_wrport (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .cfg_i       (cfg_all_ctx_i),
-        .open_valid_i(open_valid[p]),
-        .open_i      (open_burst),
-        .open_ready_o(open_ready[p]),
-        .line_valid_i(line_valid[p]),
-        .line_i      (line),
-        .aw_valid_o  (lsq_mem_aw_valid_o[p]),
-        .aw_o        (lsq_mem_aw_o[p]),
-        .aw_ready_i  (mem_lsq_aw_ready_i[p]),
-        .w_valid_o   (lsq_mem_w_valid_o[p]),
-        .w_o         (lsq_mem_w_o[p]),
-        .w_ready_i   (mem_lsq_w_ready_i[p]),
-        .b_valid_i   (mem_lsq_b_valid_i[p]),
-        .b_i         (mem_lsq_b_i[p]),
-        .b_ready_o   (lsq_mem_b_ready_o[p]),
-        .done_o      (wr_done[p]),
-        .err_o       (wr_err[p])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .cfg_i        (cfg_all_ctx_i),
+        .offer_valid_i(port_offer_valid[p]),
+        .offer_i      (st_offer),
+        .lines_i      (st_lines),
+        .grant_o      (port_grant[p]),
+        .taken_o      (port_taken[p]),
+        .aw_valid_o   (lsq_mem_aw_valid_o[p]),
+        .aw_o         (lsq_mem_aw_o[p]),
+        .aw_ready_i   (mem_lsq_aw_ready_i[p]),
+        .w_valid_o    (lsq_mem_w_valid_o[p]),
+        .w_o          (lsq_mem_w_o[p]),
+        .w_ready_i    (mem_lsq_w_ready_i[p]),
+        .b_valid_i    (mem_lsq_b_valid_i[p]),
+        .b_i          (mem_lsq_b_i[p]),
+        .b_ready_o    (lsq_mem_b_ready_o[p]),
+        .done_o       (wr_done[p]),
+        .err_o        (wr_err[p])
     );
   end
 
@@ -340,57 +392,30 @@ module sph_lsq
   );
 
   sph_lsq_sdb u_sdb (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .cfg_i            (cfg_all_ctx_i),
-      .flush_i          (ctu_all_flush_i),
-      .epoch_i          (ctu_all_epoch_i),
-      .commit_i         (ctu_all_commit_i),
-      .disp_valid_i     (issue_lsq_valid_i),
-      .disp_uop_i       (issue_all_uop_i),
-      .credit_o         (lsq_issue_sdb_credit_o),
-      .xfer_i           (lg_lsq_xfer_i),
-      .look_moq_i       (sdb_look_moq),
-      .look_uop_i       (sdb_look_uop),
-      .look_ready_o     (sdb_look_ready),
-      .drain_valid_o    (drain_valid),
-      .drain_slot_o     (drain_slot),
-      .drain_ctx_o      (drain_ctx),
-      .drain_moq_o      (drain_moq),
-      .drain_uop_o      (drain_uop),
-      .drain_take_i     (drain_take),
-      .drain_free_i     (drain_free),
-      .drain_free_slot_i(drain_free_slot),
-      .rd_en_i          (sdb_rd_en),
-      .rd_slot_i        (sdb_rd_slot),
-      .rd_row_i         (sdb_rd_row),
-      .rd_data_o        (sdb_rd_data)
-  );
-
-  sph_lsq_drain u_drain (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .slot_valid_i   (drain_valid),
-      .slot_i         (drain_slot),
-      .slot_ctx_i     (drain_ctx),
-      .slot_moq_i     (drain_moq),
-      .slot_uop_i     (drain_uop),
-      .slot_take_o    (drain_take),
-      .info_i         (drain_info[drain_ctx]),
-      .rd_en_o        (sdb_rd_en),
-      .rd_slot_o      (sdb_rd_slot),
-      .rd_row_o       (sdb_rd_row),
-      .rd_data_i      (sdb_rd_data),
-      .slot_free_o    (drain_free),
-      .slot_free_idx_o(drain_free_slot),
-      .uop_done_o     (drain_uop_done),
-      .uop_done_ctx_o (drain_uop_ctx),
-      .uop_done_moq_o (drain_uop_moq),
-      .open_valid_o   (open_valid),
-      .open_o         (open_burst),
-      .open_ready_i   (open_ready),
-      .line_valid_o   (line_valid),
-      .line_o         (line)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_i       (cfg_all_ctx_i),
+      .flush_i     (ctu_all_flush_i),
+      .epoch_i     (ctu_all_epoch_i),
+      .commit_i    (ctu_all_commit_i),
+      .disp_valid_i(issue_lsq_valid_i),
+      .disp_uop_i  (issue_all_uop_i),
+      .credit_o    (lsq_issue_sdb_credit_o),
+      .xfer_i      (lg_lsq_xfer_i),
+      .mask_i      (xlu_all_mask_i),
+      .look_moq_i  (sdb_look_moq),
+      .look_uop_i  (sdb_look_uop),
+      .look_ready_o(sdb_look_ready),
+      .head_valid_o(st_head_valid),
+      .head_o      (st_head),
+      .take_i      (st_take),
+      .free_i      (st_free),
+      .free_slot_i (st_free_slot),
+      .rd_req_i    (st_rd_req),
+      .rd_slot_i   (st_rd_slot),
+      .rd_row_i    (st_rd_row),
+      .rd_gnt_o    (st_rd_gnt),
+      .rd_data_o   (st_rd_data)
   );
 
   // Grant one context report per cycle, round robin
@@ -449,24 +474,33 @@ module sph_lsq
     for (int p = 0; p < NumPorts; p++) lsq_cfg_mem_stall_o |= port_stall[p];
   end
 
-  // Pick a context for the sorter, round robin
-  // A context offers a group only while its buffer behind the sorter has room for it.
+  // Pick a group for the sorter, round robin over load and store groups
+  // Load groups sit at requests 0 to NumCtx - 1 and store groups above them. Either kind is
+  // offered only while its buffer behind the sorter has room for it.
+  logic [2*NumCtx-1:0] sort_req;
+  assign sort_req = {st_grp_valid, grp_valid};
+
   always_comb begin
     sort_found = 1'b0;
     sort_sel   = '0;
-    for (int k = 1; k <= NumCtx; k++) begin
-      logic [CtxIdxW-1:0] c;
-      c = sort_last_q + CtxIdxW'(k);
-      if (!sort_found && grp_valid[c]) begin
+    for (int k = 1; k <= 2 * NumCtx; k++) begin
+      logic [SortReqW:0] r;
+      r = {1'b0, sort_last_q} + (SortReqW + 1)'(k);
+      if (r >= (SortReqW + 1)'(2 * NumCtx)) r = r - (SortReqW + 1)'(2 * NumCtx);
+      if (!sort_found && sort_req[r[SortReqW-1:0]]) begin
         sort_found = 1'b1;
-        sort_sel   = c;
+        sort_sel   = r[SortReqW-1:0];
       end
     end
   end
 
   always_comb begin
-    lsq_isc_o = grp[sort_sel];
-    lsq_isc_o.ctx = ctx_t'(sort_sel);
+    if (sort_sel >= SortReqW'(NumCtx)) begin
+      lsq_isc_o = st_grp[CtxIdxW'(sort_sel-SortReqW'(NumCtx))];
+    end else begin
+      lsq_isc_o = grp[CtxIdxW'(sort_sel)];
+      lsq_isc_o.ctx = ctx_t'(sort_sel);
+    end
   end
 
   assign lsq_isc_valid_o = sort_found;
@@ -476,17 +510,14 @@ module sph_lsq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sort_last_q <= CtxIdxW'(NumCtx - 1);
+      sort_last_q <= SortReqW'(2 * NumCtx - 1);
     end else if (lsq_isc_valid_o && isc_lsq_ready_i) begin
       sort_last_q <= sort_sel;
     end
   end
 
-  // Masks and fault-only-first loads are not built yet
-  logic unused_mask;
-  assign unused_mask = ^xlu_all_mask_i;
+  // Fault-only-first loads are not built yet
   assign lsq_issue_fof_o = '0;
-
   // Work of an older epoch held for the context
   // A flush drops every uncommitted load and store of the context at once, and dropped reads
   // still on AXI are matched by tracker, never by epoch, so nothing here outlives a flush.

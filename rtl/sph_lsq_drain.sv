@@ -1,109 +1,187 @@
-// Store drain into per-port write staging
+// Store drain of one context
 
 module sph_lsq_drain
   import sph_pkg::*;
   import sph_lsq_pkg::*;
+  import sph_lsq_st_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
 
-    // Committed slots
+    input ctx_t     ctx_i,
+    input ctx_cfg_t cfg_i,
+    input epoch_t   epoch_i,
+    input logic     flush_i,
+
+    // Committed micro-ops
     input  logic     slot_valid_i,
-    input  sdb_idx_t slot_i,
-    input  ctx_t     slot_ctx_i,
-    input  moq_idx_t slot_moq_i,
-    input  uop_idx_t slot_uop_i,
+    input  st_slot_t slot_i,
     output logic     slot_take_o,
-    input  st_info_t info_i,
+    output moq_idx_t look_moq_o,
+    input  st_desc_t desc_i,
 
     // Store data reads
-    output logic         [NumLg-1:0] rd_en_o,
+    output logic                     rd_req_o,
     output sdb_idx_t                 rd_slot_o,
-    output row_t         [NumLg-1:0] rd_row_o,
+    output row_t                     rd_row_o,
+    input  logic                     rd_gnt_i,
     input  lg_row_data_t [NumLg-1:0] rd_data_i,
 
     // Progress
-    output logic     slot_free_o,
-    output sdb_idx_t slot_free_idx_o,
-    output logic     uop_done_o,
-    output ctx_t     uop_done_ctx_o,
-    output moq_idx_t uop_done_moq_o,
+    output logic     free_o,
+    output sdb_idx_t free_slot_o,
+    output moq_idx_t free_moq_o,
 
-    // Write staging
-    output logic      [NumPorts-1:0] open_valid_o,
-    output wr_burst_t                open_o,
-    input  logic      [NumPorts-1:0] open_ready_i,
-    output logic      [NumPorts-1:0] line_valid_o,
-    output wr_line_t                 line_o
+    // Sorter
+    output logic     grp_valid_o,
+    output isc_in_t  grp_o,
+    input  logic     grp_ready_i,
+    input  logic     srt_valid_i,
+    input  isc_out_t srt_i,
+
+    // Write bursts
+    output logic      [NumPorts-1:0] offer_valid_o,
+    output st_offer_t                offer_o,
+    output st_lines_t                lines_o,
+    input  logic                     grant_i,
+    input  logic                     taken_i
 );
 
   localparam int RegLog = $clog2(RegBytes);
-  localparam int RowLog = $clog2(RowHalvesLsq);
-  localparam int LgLog = $clog2(LgHalves);
+  localparam int RowLog = $clog2(RowBytes);
+  localparam int RegByteW = RegLog + 1;
+  localparam int GroupW = $clog2(SorterWidth);
+  localparam int LineOffsetW = $clog2(LineBytes);
+  localparam int MaskIdxW = $clog2(MaxElemsPerReg);
 
-  typedef enum logic [1:0] {
+  typedef logic [RegByteW-1:0] reg_byte_t;
+  typedef logic signed [RegLog+1:0] line_ofs_t;
+  typedef logic [$clog2(IdxRowsMax)-1:0] span_row_t;
+
+  typedef enum logic [4:0] {
     DrIdle,
     DrSetup,
-    DrOpen,
-    DrLines
+    DrUnitBurst,
+    DrUnitRead,
+    DrUnitLast,
+    DrUnitCheck,
+    DrOffer,
+    DrCopy,
+    DrStrInit,
+    DrStrStep,
+    DrGrpRead,
+    DrGrpLast,
+    DrGrpAddr,
+    DrGrpCheck,
+    DrGrpSend,
+    DrGrpWait,
+    DrLine,
+    DrFinish
   } dr_state_e;
 
   dr_state_e state_q;
-  sdb_idx_t slot_q;
-  ctx_t ctx_q;
-  moq_idx_t moq_q;
-  uop_idx_t uop_q;
-  st_info_t info_q;
+  st_slot_t slot_q;
+  st_desc_t desc_q;
+  reg_byte_t reg_lo_q;
+  reg_byte_t reg_hi_q;
+  logic group_q;
+
+  // Unit-stride line cutter
   addr_t cur_q;
   logic [15:6] last_q;
   logic [1:0] beats_m1_q;
-  logic [1:0] beat_q;
   logic burst_last_q;
-  logic [PortW-1:0] port_q;
+  logic [1:0] beat_q;
   row_t row_q;
   logic started_q;
 
-  // Merge stage
-  logic m_valid_q;
-  ofs_t m_ofs_q;
-  row_t m_row_q;
-  logic m_first_q;
-  logic m_last_row_q;
-  logic m_last_slot_q;
-  logic [PortW-1:0] m_port_q;
-  sdb_idx_t m_slot_q;
-  ctx_t m_ctx_q;
-  moq_idx_t m_moq_q;
-  uop_idx_t m_uop_q;
-  logic m_eew64_q;
-  vl_t m_lo_q;
-  vl_t m_hi_q;
-  logic [LineW-1:0] asm_data_q;
-  logic [AxiStrbW-1:0] asm_strb_q;
+  // Row capture, one cycle after the read grant
+  logic cap_valid_q;
+  logic [1:0] cap_kind_q;
+  logic [1:0] cap_beat_q;
+  span_row_t cap_row_q;
+  line_ofs_t cap_ofs_q;
 
-  int shift;
-  assign shift = info_q.eew64 ? 3 : 2;
+  // Burst under construction
+  st_lines_t lines_q;
+  addr_t offer_addr_q;
+  logic [1:0] offer_beats_m1_q;
 
-  // Bound the byte range of the micro-op
-  logic [GroupByteW-1:0] uop_lo;
-  logic [GroupByteW-1:0] uop_hi;
+  // Strided element addresses
+  logic str_valid_q;
+  moq_idx_t str_moq_q;
+  vl_t str_elem_q;
+  addr_t [SorterWidth-1:0] str_addr_q;
+  logic [GroupW-1:0] init_cnt_q;
+
+  // Group of 16 elements
+  vl_t gi_q;
+  logic phase_q;
+  span_row_t grp_row_q;
+  logic [SorterWidth-1:0][WordW-1:0] data_q;
+  logic [SorterWidth-1:0][WordW-1:0] index_q;
+  addr_t [SorterWidth-1:0] addr_q;
+  logic [SorterWidth-1:0] pre_valid_q;
+  isc_elem_t [SorterWidth-1:0] elems_q;
+  epoch_t sent_epoch_q;
+
+  // Sorted group
+  addr_t [SorterWidth-1:0] s_addr_q;
+  logic [SorterWidth-1:0][WordW-1:0] s_data_q;
+  logic [SorterWidth-1:0][SorterWidth-1:0] s_members_q;
+  logic [SorterWidth-1:0] heads_q;
+
+  localparam logic [1:0] CapUnit = 2'd0;
+  localparam logic [1:0] CapData = 2'd1;
+  localparam logic [1:0] CapIndex = 2'd2;
+
+  logic [RowW-1:0] row_data;
+  assign row_data = rd_data_i;
+
+  // Element geometry
+  logic [1:0] size_log;
+  logic [1:0] idx_log;
+  int epr_log;
+  logic indexed;
+  logic strided;
+  vl_t uop_elem;
+  assign size_log = desc_q.size_log;
+  assign idx_log  = desc_q.idx64 ? 2'd3 : 2'd2;
+  assign epr_log  = RegLog - int'(size_log);
+  assign indexed  = (desc_q.mode == MemIdxOrd) || (desc_q.mode == MemIdxUnord);
+  assign strided  = (desc_q.mode == MemStrided);
+  assign uop_elem = vl_t'(slot_q.uop) << epr_log;
+
+  // Bound the bytes of the micro-op inside its register
+  reg_byte_t setup_lo;
+  reg_byte_t setup_hi;
+  logic setup_empty;
+  logic setup_init;
+  vl_t setup_gi;
   always_comb begin
-    logic [GroupByteW-1:0] reg_lo;
-    logic [GroupByteW-1:0] reg_hi;
-    logic [GroupByteW-1:0] body_lo_b;
-    logic [GroupByteW-1:0] body_hi_b;
-    reg_lo = GroupByteW'(uop_q) << RegLog;
-    reg_hi = (GroupByteW'(uop_q) + 1'b1) << RegLog;
-    body_lo_b = GroupByteW'(info_q.elem_lo) << shift;
-    body_hi_b = GroupByteW'(info_q.elem_hi) << shift;
-    uop_lo = (body_lo_b > reg_lo) ? body_lo_b : reg_lo;
-    uop_hi = (body_hi_b < reg_hi) ? body_hi_b : reg_hi;
+    logic [GroupByteW-1:0] reg_base;
+    logic [GroupByteW-1:0] reg_end;
+    logic [GroupByteW-1:0] body_lo;
+    logic [GroupByteW-1:0] body_hi;
+    logic [GroupByteW-1:0] lo;
+    logic [GroupByteW-1:0] hi;
+    reg_base = GroupByteW'(slot_q.uop) << RegLog;
+    reg_end = (GroupByteW'(slot_q.uop) + 1'b1) << RegLog;
+    body_lo = GroupByteW'(desc_q.elem_lo) << size_log;
+    body_hi = GroupByteW'(desc_q.elem_hi) << size_log;
+    lo = (body_lo > reg_base) ? body_lo : reg_base;
+    hi = (body_hi < reg_end) ? body_hi : reg_end;
+    setup_empty = (lo >= hi);
+    setup_lo = reg_byte_t'(lo - reg_base);
+    setup_hi = setup_empty ? '0 : reg_byte_t'(hi - reg_base);
+    setup_gi = (vl_t'(setup_lo) >> size_log) & ~vl_t'(SorterWidth - 1);
+    setup_init = !str_valid_q || (str_moq_q != slot_q.moq)
+        || (slot_q.uop == uop_idx_t'(desc_q.elem_lo >> epr_log)) || (str_elem_q > uop_elem + setup_gi);
   end
 
   // Cut the next burst inside one chunk
   logic [1:0] burst_beats_m1;
   logic burst_last;
-  logic [PortW-1:0] burst_port;
   always_comb begin
     logic [9:0] lines_left;
     logic [1:0] room;
@@ -111,204 +189,504 @@ module sph_lsq_drain
     room = 2'd3 - cur_q[7:6];
     burst_beats_m1 = (lines_left < 10'(room)) ? lines_left[1:0] : room;
     burst_last = (lines_left == 10'(burst_beats_m1));
-    burst_port = (NumPorts > 1) ? PortW'(cur_q[8]) : '0;
   end
 
-  // Rows of the current line
-  ofs_t line_ofs;
+  // Rows of the line being read
+  line_ofs_t line_ofs;
   row_t row_first;
   row_t row_last;
   row_t row_cur;
   always_comb begin
-    logic [GroupByteW+1:0] diff;
-    logic signed [OfsW:0] lo_half;
-    logic signed [OfsW:0] hi_half;
-    diff = (GroupByteW + 2)'(cur_q[GroupByteW-1:0]) - (GroupByteW + 2)'(info_q.base[GroupByteW-1:0])
-        - ((GroupByteW + 2)'(uop_q) << RegLog);
-    line_ofs = ofs_t'($signed(diff) >>> 2);
-    lo_half = (line_ofs < 0) ? '0 : (OfsW + 1)'(line_ofs);
-    hi_half = (OfsW + 1)'(line_ofs) + (OfsW + 1)'(LineWords - 1);
-    if (hi_half > (OfsW + 1)'(RegHalves - 1)) hi_half = (OfsW + 1)'(RegHalves - 1);
-    row_first = row_t'(lo_half >>> RowLog);
-    row_last  = row_t'(hi_half >>> RowLog);
+    logic [RegLog+1:0] line_addr;
+    line_ofs_t lo;
+    line_ofs_t hi;
+    // Work modulo four registers, which covers every line that touches the register
+    line_addr = cur_q[RegLog+1:0] + ((RegLog + 2)'(beat_q) << LineOffsetW);
+    line_ofs = line_ofs_t'(line_addr - desc_q.base[RegLog+1:0] - ((RegLog + 2)'(slot_q.uop) << RegLog));
+    lo = (line_ofs < 0) ? '0 : line_ofs;
+    hi = line_ofs + line_ofs_t'(LineBytes - 1);
+    if (hi > line_ofs_t'(RegBytes - 1)) hi = line_ofs_t'(RegBytes - 1);
+    row_first = row_t'(lo >>> RowLog);
+    row_last  = row_t'(hi >>> RowLog);
     row_cur   = started_q ? row_q : row_first;
   end
 
-  logic opened;
-  logic issue;
-  logic issue_last_row;
-  assign opened = (state_q == DrOpen) && open_ready_i[burst_port];
-  assign issue = (state_q == DrLines);
-  assign issue_last_row = (row_cur == row_last);
-
+  // Rows of the group's data and indices
+  row_t data_first;
+  row_t data_last;
+  span_row_t index_first;
+  span_row_t index_last;
+  span_row_t grp_row_cur;
   always_comb begin
-    open_valid_o = '0;
-    if (state_q == DrOpen) open_valid_o[burst_port] = 1'b1;
-    open_o.ctx = ctx_q;
-    open_o.moq = moq_q;
-    open_o.trk = '0;
-    open_o.addr = cur_q;
-    open_o.beats_m1 = burst_beats_m1;
+    logic [RegByteW:0] data_lo;
+    logic [RegByteW:0] index_lo;
+    data_lo = (RegByteW + 1)'(gi_q) << size_log;
+    index_lo = (RegByteW + 1)'(gi_q) << idx_log;
+    data_first = row_t'(data_lo >> RowLog);
+    data_last = row_t'((data_lo + ((RegByteW + 1)'(SorterWidth) << size_log) - 1'b1) >> RowLog);
+    index_first = span_row_t'(index_lo >> RowLog);
+    index_last = span_row_t'((index_lo + ((RegByteW + 1)'(SorterWidth) << idx_log) - 1'b1) >> RowLog);
+    if (started_q) grp_row_cur = grp_row_q;
+    else grp_row_cur = phase_q ? index_first : span_row_t'(data_first);
   end
 
-  assign slot_take_o = (state_q == DrIdle) && slot_valid_i;
-  assign rd_en_o = {NumLg{issue}};
-  assign rd_slot_o = slot_q;
-  assign rd_row_o = {NumLg{row_cur}};
-
-  // Merge the row into the line
-  logic [LineW-1:0] merge_data;
-  logic [AxiStrbW-1:0] merge_strb;
+  // Read requests
   always_comb begin
-    merge_data = m_first_q ? '0 : asm_data_q;
-    merge_strb = m_first_q ? '0 : asm_strb_q;
-    for (int w = 0; w < LineWords; w++) begin
-      logic signed [OfsW+1:0] half;
-      logic [VlW+1:0] elem;
-      int lg;
-      int h;
-      half = (OfsW + 2)'(m_ofs_q) + (OfsW + 2)'(w);
-      lg = (int'(half) >> LgLog) % NumLg;
-      h = int'(half) % LgHalves;
-      elem = ((VlW + 2)'(m_uop_q) << (RegLog - (m_eew64_q ? 3 : 2)))
-          + ((VlW + 2)'(half) >> (m_eew64_q ? 1 : 0));
-      if ((half >= 0) && (half < (OfsW + 2)'(RegHalves)) && (row_t'(half >>> RowLog) == m_row_q)) begin
-        merge_data[32*w+:32] = rd_data_i[lg][32*h+:32];
-        if ((elem >= (VlW + 2)'(m_lo_q)) && (elem < (VlW + 2)'(m_hi_q))) begin
-          merge_strb[4*w+:4] = 4'hf;
+    rd_req_o  = 1'b0;
+    rd_slot_o = slot_q.slot;
+    rd_row_o  = row_cur;
+    if (state_q == DrUnitRead) begin
+      rd_req_o = 1'b1;
+    end else if (state_q == DrGrpRead) begin
+      rd_req_o = 1'b1;
+      rd_row_o = row_t'(grp_row_cur);
+      if (phase_q) begin
+        rd_slot_o = slot_q.idx_slot[grp_row_cur>=span_row_t'(RowsPerReg)];
+      end
+    end
+  end
+
+  logic rd_take;
+  assign rd_take = rd_req_o && rd_gnt_i;
+
+  // Place a returned row into the burst lines
+  st_lines_t merge_lines;
+  always_comb begin
+    merge_lines = lines_q;
+    for (int b = 0; b < LineBytes; b++) begin
+      line_ofs_t rb;
+      logic [RegLog-1:0] local_byte;
+      rb = cap_ofs_q + line_ofs_t'(b);
+      local_byte = rb[RegLog-1:0];
+      if ((rb >= 0) && (rb < line_ofs_t'(RegBytes))
+          && (row_t'(local_byte >> RowLog) == row_t'(cap_row_q))) begin
+        merge_lines[cap_beat_q].data[8*b+:8] = row_data[8*local_byte[RowLog-1:0]+:8];
+        if ((reg_byte_t'(local_byte) >= reg_lo_q) && (reg_byte_t'(local_byte) < reg_hi_q)
+            && (!slot_q.masked || slot_q.mask[MaskIdxW'(local_byte >> size_log)])) begin
+          merge_lines[cap_beat_q].strb[b] = 1'b1;
         end
       end
     end
   end
 
+  // Pick out the group's elements and indices from a returned row
+  logic [SorterWidth-1:0][WordW-1:0] cap_data;
+  logic [SorterWidth-1:0][WordW-1:0] cap_index;
   always_comb begin
-    line_valid_o = '0;
-    if (m_valid_q && m_last_row_q) line_valid_o[m_port_q] = 1'b1;
-    line_o.data = merge_data;
-    line_o.strb = merge_strb;
+    cap_data  = data_q;
+    cap_index = index_q;
+    for (int j = 0; j < SorterWidth; j++) begin
+      logic [RegByteW:0] data_byte;
+      logic [RegByteW:0] index_byte;
+      logic [RowLog-1:0] data_pos;
+      logic [RowLog-1:0] index_pos;
+      data_byte  = ((RegByteW + 1)'(gi_q) + (RegByteW + 1)'(j)) << size_log;
+      index_byte = ((RegByteW + 1)'(gi_q) + (RegByteW + 1)'(j)) << idx_log;
+      data_pos   = data_byte[RowLog-1:0];
+      index_pos  = index_byte[RowLog-1:0];
+      if ((cap_kind_q == CapData) && (span_row_t'(data_byte >> RowLog) == cap_row_q)) begin
+        cap_data[j][31:0] = row_data[8*data_pos+:32];
+        if (size_log == 2'd3) cap_data[j][63:32] = row_data[8*data_pos+32+:32];
+      end
+      if ((cap_kind_q == CapIndex) && (span_row_t'(index_byte >> RowLog) == cap_row_q)) begin
+        cap_index[j][31:0]  = row_data[8*index_pos+:32];
+        cap_index[j][63:32] = desc_q.idx64 ? row_data[8*index_pos+32+:32] : 32'b0;
+      end
+    end
   end
 
-  // Free the slot after its last line, or at once when nothing is written
-  logic merge_free;
-  logic empty_free;
-  assign merge_free = m_valid_q && m_last_row_q && m_last_slot_q;
-  assign empty_free = (state_q == DrSetup) && (uop_lo >= uop_hi) && !merge_free;
-  assign slot_free_o = merge_free || empty_free;
-  assign slot_free_idx_o = merge_free ? m_slot_q : slot_q;
-  assign uop_done_o = slot_free_o;
-  assign uop_done_ctx_o = merge_free ? m_ctx_q : ctx_q;
-  assign uop_done_moq_o = merge_free ? m_moq_q : moq_q;
+  // Element addresses and the elements the store writes
+  addr_t [SorterWidth-1:0] elem_addr;
+  logic  [SorterWidth-1:0] elem_live;
+  always_comb begin
+    for (int j = 0; j < SorterWidth; j++) begin
+      vl_t local_elem;
+      local_elem = gi_q + vl_t'(j);
+      elem_addr[j] = indexed ? desc_q.base + addr_t'(index_q[j]) : str_addr_q[j];
+      elem_live[j] = (local_elem >= (vl_t'(reg_lo_q) >> size_log))
+          && (local_elem < (vl_t'(reg_hi_q) >> size_log))
+          && (!slot_q.masked || slot_q.mask[local_elem[MaskIdxW-1:0]]);
+    end
+  end
 
+  // Keep elements inside the window
+  // Faulting elements trap before commit, so this only guards the window against a
+  // configuration change between commit and drain.
+  logic [SorterWidth-1:0] elem_ok;
+  always_comb begin
+    addr_t last_start;
+    last_start = cfg_i.win_bound - (addr_t'(1) << size_log);
+    for (int j = 0; j < SorterWidth; j++) begin
+      logic aligned;
+      aligned = (size_log == 2'd3) ? (addr_q[j][2:0] == '0) : (addr_q[j][1:0] == '0);
+      elem_ok[j] = pre_valid_q[j] && aligned && (addr_q[j] >= cfg_i.win_base)
+          && (addr_q[j] <= last_start) && (cfg_i.win_bound >= cfg_i.win_base);
+    end
+  end
+
+  // Pick the lowest line head left and gather its members into one beat
+  logic [GroupW-1:0] head;
+  logic head_any;
+  st_line_t head_line;
+  always_comb begin
+    head = '0;
+    head_any = |heads_q;
+    for (int i = SorterWidth - 1; i >= 0; i--) begin
+      if (heads_q[i]) head = GroupW'(i);
+    end
+    head_line = '0;
+    for (int m = 0; m < SorterWidth; m++) begin
+      logic [2:0] dword;
+      dword = s_addr_q[m][5:3];
+      if (s_members_q[head][m]) begin
+        if (size_log == 2'd3) begin
+          head_line.data[64*dword+:64] = s_data_q[m];
+          head_line.strb[8*dword+:8]   = 8'hff;
+        end else if (s_addr_q[m][2]) begin
+          head_line.data[64*dword+32+:32] = s_data_q[m][31:0];
+          head_line.strb[8*dword+4+:4] = 4'hf;
+        end else begin
+          head_line.data[64*dword+:32] = s_data_q[m][31:0];
+          head_line.strb[8*dword+:4]   = 4'hf;
+        end
+      end
+    end
+  end
+
+  // Offer the burst to its port
+  logic [PortW-1:0] offer_port;
+  always_comb begin
+    offer_port = (NumPorts > 1) ? PortW'(offer_addr_q[8]) : '0;
+    offer_valid_o = '0;
+    if (state_q == DrOffer) offer_valid_o[offer_port] = 1'b1;
+    offer_o.moq = slot_q.moq;
+    offer_o.addr = offer_addr_q;
+    offer_o.beats_m1 = offer_beats_m1_q;
+    offer_o.words = '0;
+    for (int k = 0; k < BurstLines; k++) begin
+      logic [1:0] line;
+      line = offer_addr_q[7:6] + 2'(k);
+      if (k <= int'(offer_beats_m1_q)) begin
+        for (int w = 0; w < LineWordsSt; w++) begin
+          offer_o.words[LineWordsSt*line+w] = |lines_q[k].strb[4*w+:4];
+        end
+      end
+    end
+  end
+
+  assign lines_o = lines_q;
+
+  logic offer_empty;
+  assign offer_empty = (offer_o.words == '0);
+
+  // Sorter group
+  logic elems_any;
+  always_comb begin
+    elems_any = 1'b0;
+    for (int j = 0; j < SorterWidth; j++) elems_any |= elems_q[j].valid;
+  end
+
+  always_comb begin
+    grp_valid_o = (state_q == DrGrpSend) && elems_any;
+    grp_o = '0;
+    grp_o.ctx = ctx_i;
+    grp_o.epoch = epoch_i;
+    grp_o.store = 1'b1;
+    grp_o.tag = 8'(slot_q.moq);
+    grp_o.eew64 = (size_log == 2'd3);
+    grp_o.elems = elems_q;
+  end
+
+  logic grp_sent;
+  logic srt_take;
+
+  assign grp_sent = grp_valid_o && grp_ready_i;
+  assign srt_take = (state_q == DrGrpWait) && srt_valid_i && (srt_i.epoch == sent_epoch_q);
+
+  assign slot_take_o = (state_q == DrIdle) && slot_valid_i;
+  assign look_moq_o = (state_q == DrIdle) ? slot_i.moq : slot_q.moq;
+  assign free_o = (state_q == DrFinish);
+  assign free_slot_o = slot_q.slot;
+  assign free_moq_o = slot_q.moq;
+
+  // Next group of the micro-op
+  logic group_next_done;
+  vl_t  group_next;
+  assign group_next = gi_q + vl_t'(SorterWidth);
+  assign group_next_done = (group_next >= (vl_t'(reg_hi_q) >> size_log));
+
+  // Control
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= DrIdle;
       slot_q <= '0;
-      ctx_q <= '0;
-      moq_q <= '0;
-      uop_q <= '0;
-      info_q <= '0;
+      desc_q <= '0;
+      reg_lo_q <= '0;
+      reg_hi_q <= '0;
+      group_q <= 1'b0;
       cur_q <= '0;
       last_q <= '0;
       beats_m1_q <= '0;
-      beat_q <= '0;
       burst_last_q <= 1'b0;
-      port_q <= '0;
+      beat_q <= '0;
       row_q <= '0;
       started_q <= 1'b0;
+      offer_addr_q <= '0;
+      offer_beats_m1_q <= '0;
+      gi_q <= '0;
+      phase_q <= 1'b0;
+      grp_row_q <= '0;
+      sent_epoch_q <= '0;
+      heads_q <= '0;
     end else begin
       unique case (state_q)
         DrIdle: begin
           if (slot_valid_i) begin
             slot_q  <= slot_i;
-            ctx_q   <= slot_ctx_i;
-            moq_q   <= slot_moq_i;
-            uop_q   <= slot_uop_i;
-            info_q  <= info_i;
+            desc_q  <= desc_i;
             state_q <= DrSetup;
           end
         end
 
         DrSetup: begin
-          if (uop_lo >= uop_hi) begin
-            if (!merge_free) state_q <= DrIdle;
+          reg_lo_q <= setup_lo;
+          reg_hi_q <= setup_hi;
+          gi_q <= setup_gi;
+          group_q <= !(desc_q.mode inside {MemUnit, MemWhole, MemMask});
+          cur_q <= (desc_q.base + (addr_t'(slot_q.uop) << RegLog) + addr_t'(setup_lo))
+              & ~(addr_t'(LineBytes) - 1'b1);
+          last_q <= 10'((desc_q.base + (addr_t'(slot_q.uop) << RegLog) + addr_t'(setup_hi) - 1'b1)
+                        >> LineOffsetW);
+          if (setup_empty) begin
+            state_q <= DrFinish;
+          end else if (desc_q.mode inside {MemUnit, MemWhole, MemMask}) begin
+            state_q <= DrUnitBurst;
+          end else if (strided) begin
+            state_q <= setup_init ? DrStrInit : DrStrStep;
           end else begin
-            cur_q   <= (info_q.base + addr_t'(uop_lo)) & ~(addr_t'(LineBytes) - 1'b1);
-            last_q  <= 10'((info_q.base + addr_t'(uop_hi) - 1'b1) >> 6);
-            state_q <= DrOpen;
+            state_q <= DrGrpRead;
           end
+          started_q <= 1'b0;
+          phase_q   <= 1'b0;
         end
 
-        DrOpen: begin
-          if (opened) begin
-            beats_m1_q <= burst_beats_m1;
-            burst_last_q <= burst_last;
-            port_q <= burst_port;
-            beat_q <= '0;
-            started_q <= 1'b0;
-            state_q <= DrLines;
-          end
+        DrUnitBurst: begin
+          beats_m1_q <= burst_beats_m1;
+          burst_last_q <= burst_last;
+          offer_addr_q <= cur_q;
+          offer_beats_m1_q <= burst_beats_m1;
+          beat_q <= '0;
+          started_q <= 1'b0;
+          state_q <= DrUnitRead;
         end
 
-        DrLines: begin
-          if (issue_last_row) begin
-            started_q <= 1'b0;
-            cur_q <= cur_q + addr_t'(LineBytes);
-            beat_q <= beat_q + 1'b1;
-            if (beat_q == beats_m1_q) begin
-              state_q <= burst_last_q ? DrIdle : DrOpen;
+        DrUnitRead: begin
+          if (rd_take) begin
+            if (row_cur == row_last) begin
+              started_q <= 1'b0;
+              beat_q <= beat_q + 1'b1;
+              if (beat_q == beats_m1_q) state_q <= DrUnitLast;
+            end else begin
+              started_q <= 1'b1;
+              row_q <= row_cur + 1'b1;
             end
-          end else begin
-            started_q <= 1'b1;
-            row_q <= row_cur + 1'b1;
           end
         end
+
+        DrUnitLast: state_q <= DrUnitCheck;
+
+        DrUnitCheck: begin
+          if (!offer_empty) begin
+            state_q <= DrOffer;
+          end else begin
+            cur_q   <= cur_q + ((addr_t'(beats_m1_q) + 1'b1) << LineOffsetW);
+            state_q <= burst_last_q ? DrFinish : DrUnitBurst;
+          end
+        end
+
+        DrOffer: begin
+          if (grant_i) state_q <= DrCopy;
+        end
+
+        DrCopy: begin
+          if (taken_i) begin
+            if (group_q) begin
+              state_q <= DrLine;
+            end else begin
+              cur_q   <= cur_q + ((addr_t'(beats_m1_q) + 1'b1) << LineOffsetW);
+              state_q <= burst_last_q ? DrFinish : DrUnitBurst;
+            end
+          end
+        end
+
+        DrStrInit: begin
+          if (init_cnt_q == GroupW'(SorterWidth - 2)) state_q <= DrStrStep;
+        end
+
+        DrStrStep: begin
+          if (str_elem_q == uop_elem + gi_q) state_q <= DrGrpRead;
+        end
+
+        DrGrpRead: begin
+          if (rd_take) begin
+            if (!phase_q && (row_t'(grp_row_cur) == data_last)) begin
+              started_q <= 1'b0;
+              if (indexed) phase_q <= 1'b1;
+              else state_q <= DrGrpLast;
+            end else if (phase_q && (grp_row_cur == index_last)) begin
+              started_q <= 1'b0;
+              phase_q   <= 1'b0;
+              state_q   <= DrGrpLast;
+            end else begin
+              started_q <= 1'b1;
+              grp_row_q <= grp_row_cur + 1'b1;
+            end
+          end
+        end
+
+        DrGrpLast: state_q <= DrGrpAddr;
+
+        DrGrpAddr: state_q <= DrGrpCheck;
+
+        DrGrpCheck: state_q <= DrGrpSend;
+
+        DrGrpSend: begin
+          sent_epoch_q <= epoch_i;
+          if (!elems_any) begin
+            heads_q <= '0;
+            state_q <= DrLine;
+          end else if (grp_sent && !flush_i) begin
+            state_q <= DrGrpWait;
+          end
+        end
+
+        DrGrpWait: begin
+          if (srt_take) begin
+            heads_q <= '0;
+            for (int m = 0; m < SorterWidth; m++) begin
+              heads_q[m] <= srt_i.slots[m].valid && srt_i.slots[m].line_head;
+            end
+            state_q <= DrLine;
+          end else if (flush_i) begin
+            state_q <= DrGrpSend;
+          end
+        end
+
+        DrLine: begin
+          if (head_any) begin
+            heads_q[head] <= 1'b0;
+            offer_addr_q <= s_addr_q[head] & ~(addr_t'(LineBytes) - 1'b1);
+            offer_beats_m1_q <= '0;
+            state_q <= DrOffer;
+          end else if (group_next_done) begin
+            state_q <= DrFinish;
+          end else begin
+            gi_q <= group_next;
+            state_q <= strided ? DrStrStep : DrGrpRead;
+          end
+        end
+
+        DrFinish: state_q <= DrIdle;
 
         default: state_q <= DrIdle;
       endcase
     end
   end
 
-  // Merge stage registers
+  // Burst lines
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      m_valid_q <= 1'b0;
-      m_ofs_q <= '0;
-      m_row_q <= '0;
-      m_first_q <= 1'b0;
-      m_last_row_q <= 1'b0;
-      m_last_slot_q <= 1'b0;
-      m_port_q <= '0;
-      m_slot_q <= '0;
-      m_ctx_q <= '0;
-      m_moq_q <= '0;
-      m_uop_q <= '0;
-      m_eew64_q <= 1'b0;
-      m_lo_q <= '0;
-      m_hi_q <= '0;
-      asm_data_q <= '0;
-      asm_strb_q <= '0;
+      lines_q <= '0;
+      cap_valid_q <= 1'b0;
+      cap_kind_q <= CapUnit;
+      cap_beat_q <= '0;
+      cap_row_q <= '0;
+      cap_ofs_q <= '0;
     end else begin
-      m_valid_q <= issue;
-      if (issue) begin
-        m_ofs_q <= line_ofs;
-        m_row_q <= row_cur;
-        m_first_q <= !started_q;
-        m_last_row_q <= issue_last_row;
-        m_last_slot_q <= issue_last_row && (beat_q == beats_m1_q) && burst_last_q;
-        m_port_q <= port_q;
-        m_slot_q <= slot_q;
-        m_ctx_q <= ctx_q;
-        m_moq_q <= moq_q;
-        m_uop_q <= uop_q;
-        m_eew64_q <= info_q.eew64;
-        m_lo_q <= info_q.elem_lo;
-        m_hi_q <= info_q.elem_hi;
+      cap_valid_q <= rd_take;
+      if (rd_take) begin
+        cap_kind_q <= (state_q == DrUnitRead) ? CapUnit : (phase_q ? CapIndex : CapData);
+        cap_beat_q <= beat_q;
+        cap_row_q  <= (state_q == DrUnitRead) ? span_row_t'(row_cur) : grp_row_cur;
+        cap_ofs_q  <= line_ofs;
       end
-      if (m_valid_q) begin
-        asm_data_q <= merge_data;
-        asm_strb_q <= merge_strb;
+      if (state_q == DrUnitBurst) begin
+        for (int k = 0; k < BurstLines; k++) lines_q[k].strb <= '0;
+      end else if (cap_valid_q && (cap_kind_q == CapUnit)) begin
+        lines_q <= merge_lines;
+      end else if ((state_q == DrLine) && head_any) begin
+        for (int k = 0; k < BurstLines; k++) lines_q[k].strb <= '0;
+        lines_q[0] <= head_line;
       end
     end
   end
+
+  // Strided addresses, stepped by one group at a time
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      str_valid_q <= 1'b0;
+      str_moq_q   <= '0;
+      str_elem_q  <= '0;
+      str_addr_q  <= '0;
+      init_cnt_q  <= '0;
+    end else begin
+      if ((state_q == DrSetup) && strided && setup_init && !setup_empty) begin
+        str_valid_q <= 1'b1;
+        str_moq_q <= slot_q.moq;
+        str_elem_q <= '0;
+        str_addr_q[0] <= desc_q.base;
+        init_cnt_q <= '0;
+      end else if (state_q == DrStrInit) begin
+        str_addr_q[init_cnt_q+1'b1] <= str_addr_q[init_cnt_q] + addr_t'(desc_q.stride);
+        init_cnt_q <= init_cnt_q + 1'b1;
+      end else if ((state_q == DrStrStep) && (str_elem_q != uop_elem + gi_q)) begin
+        for (int j = 0; j < SorterWidth; j++) begin
+          str_addr_q[j] <= str_addr_q[j] + (addr_t'(desc_q.stride) << GroupW);
+        end
+        str_elem_q <= str_elem_q + vl_t'(SorterWidth);
+      end
+    end
+  end
+
+  // Group data, addresses and sorted lines
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_q <= '0;
+      index_q <= '0;
+      addr_q <= '0;
+      pre_valid_q <= '0;
+      elems_q <= '0;
+      s_addr_q <= '0;
+      s_data_q <= '0;
+      s_members_q <= '0;
+    end else begin
+      if (cap_valid_q && (cap_kind_q != CapUnit)) begin
+        data_q  <= cap_data;
+        index_q <= cap_index;
+      end
+      if (state_q == DrGrpAddr) begin
+        addr_q <= elem_addr;
+        pre_valid_q <= elem_live;
+      end
+      if (state_q == DrGrpCheck) begin
+        for (int j = 0; j < SorterWidth; j++) begin
+          elems_q[j].valid <= elem_ok[j];
+          elems_q[j].addr  <= addr_q[j];
+          elems_q[j].elem  <= elem_t'(uop_elem + gi_q + vl_t'(j));
+        end
+      end
+      if (srt_take) begin
+        for (int m = 0; m < SorterWidth; m++) begin
+          s_addr_q[m] <= srt_i.slots[m].addr;
+          s_data_q[m] <= data_q[srt_i.slots[m].elem[GroupW-1:0]];
+          s_members_q[m] <= srt_i.slots[m].line_members;
+        end
+      end
+    end
+  end
+
+  // Fields that the drain does not read
+  logic unused_fields;
+  assign unused_fields = ^{srt_i, desc_i, slot_i, slot_q.indexed, cfg_i};
 
 endmodule

@@ -3,6 +3,7 @@
 module sph_lsq_moq
   import sph_pkg::*;
   import sph_lsq_pkg::*;
+  import sph_lsq_st_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -55,7 +56,7 @@ module sph_lsq_moq
     output uop_idx_t                sdb_look_uop_o,
     input  logic                    sdb_look_ready_i,
     input  moq_idx_t                drain_look_moq_i,
-    output st_info_t                drain_info_o,
+    output st_desc_t                drain_info_o,
     input  logic                    drain_uop_done_i,
     input  moq_idx_t                drain_uop_moq_i,
     input  logic                    burst_inc_i,
@@ -140,6 +141,11 @@ module sph_lsq_moq
     return $clog2(RegBytes) - (eew64 ? 3 : 2);
   endfunction
 
+  // Indexed accesses size their data by SEW, every other access by EEW
+  function automatic logic data64(input mem_mode_e mode, input logic sew64, input logic eew64);
+    return (mode inside {MemIdxOrd, MemIdxUnord}) ? sew64 : eew64;
+  endfunction
+
   assign tail_idx = tail_q[MoqW-1:0];
   assign head_idx = head_q[MoqW-1:0];
   assign commit_idx = commit_q[MoqW-1:0];
@@ -210,14 +216,16 @@ module sph_lsq_moq
   always_comb begin
     int shift;
     logic [VlW:0] vl_up;
-    shift  = b_desc.eew64 ? 3 : 2;
-    b_lo   = b_desc.base + (addr_t'(b_desc.vstart) << shift);
-    b_hi   = b_desc.base + (addr_t'(b_desc.vl) << shift);
+    shift = b_desc.eew64 ? 3 : 2;
+    b_lo = b_desc.base + (addr_t'(b_desc.vstart) << shift);
+    b_hi = b_desc.base + (addr_t'(b_desc.vl) << shift);
     b_room = {1'b0, cfg_i.win_bound} - {1'b0, b_desc.base};
-    vl_up  = {1'b0, b_desc.vl} + (VlW + 1)'((1 << epr_log(b_desc.eew64)) - 1);
+    vl_up = {1'b0, b_desc.vl} +
+        (VlW + 1)'((1 << epr_log(data64(b_desc.mode, b_desc.sew64, b_desc.eew64))) - 1);
     if (b_desc.vl > b_desc.vstart) begin
-      b_nlive = 4'((vl_up >> epr_log(b_desc.eew64)) -
-                   ((VlW + 1)'(b_desc.vstart) >> epr_log(b_desc.eew64)));
+      b_nlive = 4'
+          ((vl_up >> epr_log(data64(b_desc.mode, b_desc.sew64, b_desc.eew64))) -
+           ((VlW + 1)'(b_desc.vstart) >> epr_log(data64(b_desc.mode, b_desc.sew64, b_desc.eew64))));
     end else begin
       b_nlive = '0;
     end
@@ -298,7 +306,7 @@ module sph_lsq_moq
   int wk_log;
   assign wk_idx  = wk_q[MoqW-1:0];
   assign wk_desc = desc_q[wk_idx];
-  assign wk_log  = epr_log(wk_desc.eew64);
+  assign wk_log  = epr_log(data64(wk_desc.mode, wk_desc.sew64, wk_desc.eew64));
 
   always_comb begin
     logic [VlW:0] uop_lo;
@@ -393,12 +401,18 @@ module sph_lsq_moq
   end
 
   // Look up store state for the drain
+  mem_desc_t drain_desc;
+  assign drain_desc = desc_q[drain_look_moq_i];
+
   always_comb begin
-    drain_info_o.base = desc_q[drain_look_moq_i].base;
-    drain_info_o.eew64 = desc_q[drain_look_moq_i].eew64;
-    drain_info_o.elem_lo = desc_q[drain_look_moq_i].vstart;
-    drain_info_o.elem_hi = (wf_q[drain_look_moq_i] < desc_q[drain_look_moq_i].vl)
-        ? wf_q[drain_look_moq_i] : desc_q[drain_look_moq_i].vl;
+    drain_info_o.mode = drain_desc.mode;
+    drain_info_o.size_log = (drain_desc.mode == MemMask) ?
+        2'd0 : (data64(drain_desc.mode, drain_desc.sew64, drain_desc.eew64) ? 2'd3 : 2'd2);
+    drain_info_o.idx64 = drain_desc.eew64;
+    drain_info_o.base = drain_desc.base;
+    drain_info_o.stride = drain_desc.stride;
+    drain_info_o.elem_lo = drain_desc.vstart;
+    drain_info_o.elem_hi = (wf_q[drain_look_moq_i] < drain_desc.vl) ? wf_q[drain_look_moq_i] : drain_desc.vl;
   end
 
   // Update entries
@@ -610,6 +624,6 @@ module sph_lsq_moq
 
   // Fields that the queue does not read
   logic unused_fields;
-  assign unused_fields = ^{cfg_i, commit_i, disp_uop_i, b_desc, c_desc, wk_desc};
+  assign unused_fields = ^{cfg_i, commit_i, disp_uop_i, b_desc, c_desc, wk_desc, drain_desc};
 
 endmodule

@@ -76,34 +76,4 @@ package sph_lsq_pkg;
     vl_t err_elem;
   } rd_line_done_t;
 
-  // Store window state seen by the drain
-  typedef struct packed {
-    addr_t base;
-    logic  eew64;
-    vl_t   elem_lo;
-    vl_t   elem_hi;
-  } st_info_t;
-
-  // Drained store line, drain to write port
-  typedef struct packed {
-    ctx_t ctx;
-    moq_idx_t moq;
-    wr_trk_t trk;
-    addr_t addr;
-    logic [1:0] beats_m1;
-  } wr_burst_t;
-
-  typedef struct packed {
-    logic [AxiDataW-1:0] data;
-    logic [AxiStrbW-1:0] strb;
-  } wr_line_t;
-
-  // Write tracker released, write port to contexts
-  typedef struct packed {
-    logic valid;
-    ctx_t ctx;
-    moq_idx_t moq;
-    wr_trk_t trk;
-  } wr_done_t;
-
 endpackage

@@ -3,6 +3,7 @@
 module sph_lsq_sdb
   import sph_pkg::*;
   import sph_lsq_pkg::*;
+  import sph_lsq_st_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -17,53 +18,79 @@ module sph_lsq_sdb
     input  uop_t                   disp_uop_i,
     output logic [NumCtx-1:0][2:0] credit_o,
 
-    // Transfer rows
+    // Transfer rows and masks
     input xfer_data_t [NumLg-1:0] xfer_i,
+    input mask_dist_t             mask_i,
 
     // Completion check of the walkers
     input  moq_idx_t [NumCtx-1:0] look_moq_i,
     input  uop_idx_t [NumCtx-1:0] look_uop_i,
     output logic     [NumCtx-1:0] look_ready_o,
 
-    // Drain
-    output logic                     drain_valid_o,
-    output sdb_idx_t                 drain_slot_o,
-    output ctx_t                     drain_ctx_o,
-    output moq_idx_t                 drain_moq_o,
-    output uop_idx_t                 drain_uop_o,
-    input  logic                     drain_take_i,
-    input  logic                     drain_free_i,
-    input  sdb_idx_t                 drain_free_slot_i,
-    input  logic         [NumLg-1:0] rd_en_i,
-    input  sdb_idx_t                 rd_slot_i,
-    input  row_t         [NumLg-1:0] rd_row_i,
-    output lg_row_data_t [NumLg-1:0] rd_data_o
+    // Committed micro-ops, one queue per context
+    output logic     [NumCtx-1:0] head_valid_o,
+    output st_slot_t [NumCtx-1:0] head_o,
+    input  logic     [NumCtx-1:0] take_i,
+    input  logic     [NumCtx-1:0] free_i,
+    input  sdb_idx_t [NumCtx-1:0] free_slot_i,
+
+    // Row reads of the drains
+    input  logic         [NumCtx-1:0] rd_req_i,
+    input  sdb_idx_t     [NumCtx-1:0] rd_slot_i,
+    input  row_t         [NumCtx-1:0] rd_row_i,
+    output logic         [NumCtx-1:0] rd_gnt_o,
+    output lg_row_data_t [ NumLg-1:0] rd_data_o
 );
 
   localparam int S = NumSdbSlots;
   localparam int CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
   localparam int QPtrW = SdbW + 1;
+  localparam int IdxCntW = $clog2(IdxRowsMax + 1);
 
+  // Slot state
   logic [S-1:0] valid_q;
   logic [S-1:0] committed_q;
+  logic [S-1:0] is_index_q;
   ctx_t [S-1:0] ctx_q;
   epoch_t [S-1:0] epoch_q;
   rob_idx_t [S-1:0] rob_q;
   moq_idx_t [S-1:0] moq_q;
   uop_idx_t [S-1:0] uop_q;
   logic [S-1:0][NumLg-1:0][RowsPerReg-1:0] rows_q;
+  logic [S-1:0] indexed_q;
+  sdb_idx_t [S-1:0][IdxSlots-1:0] idx_slot_q;
+  logic [S-1:0][IdxCntW-1:0] idx_need_q;
+  logic [S-1:0][NumLg-1:0][IdxCntW-1:0] idx_cnt_q;
+  logic [S-1:0] masked_q;
+  logic [S-1:0] mask_got_q;
+  uop_mask_t [S-1:0] mask_q;
+
+  // Commit order queues
   sdb_idx_t [NumCtx-1:0][S-1:0] cq_q;
   logic [NumCtx-1:0][QPtrW-1:0] cq_rd_q;
   logic [NumCtx-1:0][QPtrW-1:0] cq_wr_q;
 
-  // Take the lowest free slot on dispatch
+  // Pick the lowest free slots for a new store
   logic take;
-  sdb_idx_t take_slot;
+  logic [1:0] take_idx;
+  logic [2:0][S-1:0] take_vec;
+  sdb_idx_t [2:0] take_slot;
   always_comb begin
+    logic [S-1:0] left;
     take = disp_valid_i && (disp_uop_i.op == OpStore);
-    take_slot = '0;
-    for (int s = S - 1; s >= 0; s--) begin
-      if (!valid_q[s]) take_slot = sdb_idx_t'(s);
+    take_idx = '0;
+    if (disp_uop_i.idx_valid) take_idx = (disp_uop_i.idx_rows > 4'd4) ? 2'd2 : 2'd1;
+    left = ~valid_q;
+    for (int k = 0; k < 3; k++) begin
+      take_vec[k]  = '0;
+      take_slot[k] = '0;
+      for (int s = S - 1; s >= 0; s--) begin
+        if (left[s]) begin
+          take_slot[k] = sdb_idx_t'(s);
+        end
+      end
+      if (left != '0) take_vec[k][take_slot[k]] = 1'b1;
+      left = left & ~take_vec[k];
     end
   end
 
@@ -98,22 +125,30 @@ module sph_lsq_sdb
     end
   end
 
-  // Match transfer rows and commits to slots
-  logic [ NumLg-1:0][S-1:0] xfer_hit;
+  // Match transfer rows, masks and commits to slots
+  logic [NumLg-1:0][S-1:0] xfer_hit;
+  logic [NumLg-1:0][S-1:0] index_hit;
+  logic [S-1:0] mask_hit;
   logic [NumCtx-1:0][S-1:0] commit_hit;
+  logic [NumCtx-1:0][S-1:0] commit_data;
   always_comb begin
-    for (int g = 0; g < NumLg; g++) begin
-      for (int s = 0; s < S; s++) begin
-        xfer_hit[g][s] = xfer_i[g].valid && (xfer_i[g].kind == XferStore) && valid_q[s]
-            && !committed_q[s] && (ctx_q[s] == xfer_i[g].ctx) && (rob_q[s] == xfer_i[g].rob)
+    for (int s = 0; s < S; s++) begin
+      logic owner;
+      for (int g = 0; g < NumLg; g++) begin
+        owner = xfer_i[g].valid && valid_q[s] && !committed_q[s] && !is_index_q[s]
+            && (ctx_q[s] == xfer_i[g].ctx) && (rob_q[s] == xfer_i[g].rob)
             && (epoch_q[s] == xfer_i[g].epoch);
+        xfer_hit[g][s] = owner && (xfer_i[g].kind == XferStore);
+        index_hit[g][s] = owner && (xfer_i[g].kind == XferIndex) && indexed_q[s]
+            && (idx_cnt_q[s][g] < idx_need_q[s]);
       end
-    end
-    for (int c = 0; c < NumCtx; c++) begin
-      for (int s = 0; s < S; s++) begin
+      mask_hit[s] = mask_i.valid && valid_q[s] && !committed_q[s] && !is_index_q[s] && masked_q[s]
+          && (ctx_q[s] == mask_i.ctx) && (rob_q[s] == mask_i.rob);
+      for (int c = 0; c < NumCtx; c++) begin
         commit_hit[c][s] = commit_i[c].valid && commit_i[c].store && valid_q[s] && !committed_q[s]
             && (ctx_q[s] == ctx_t'(c)) && (rob_q[s] == commit_i[c].rob)
             && (epoch_q[s] == epoch_i[c]);
+        commit_data[c][s] = commit_hit[c][s] && !is_index_q[s];
       end
     end
   end
@@ -123,31 +158,51 @@ module sph_lsq_sdb
     for (int c = 0; c < NumCtx; c++) begin
       look_ready_o[c] = 1'b0;
       for (int s = 0; s < S; s++) begin
-        if (valid_q[s] && (ctx_q[s] == ctx_t'(c)) && (epoch_q[s] == epoch_i[c])
-            && (moq_q[s] == look_moq_i[c]) && (uop_q[s] == look_uop_i[c]) && (&rows_q[s])) begin
+        logic idx_done;
+        idx_done = 1'b1;
+        for (int g = 0; g < NumLg; g++) begin
+          if (indexed_q[s] && (idx_cnt_q[s][g] != idx_need_q[s])) idx_done = 1'b0;
+        end
+        if (valid_q[s] && !is_index_q[s] && (ctx_q[s] == ctx_t'(c)) && (epoch_q[s] == epoch_i[c])
+            && (moq_q[s] == look_moq_i[c]) && (uop_q[s] == look_uop_i[c]) && (&rows_q[s])
+            && idx_done && (!masked_q[s] || mask_got_q[s])) begin
           look_ready_o[c] = 1'b1;
         end
       end
     end
   end
 
-  // Offer committed slots to the drain in commit order
-  logic [ NumCtx-1:0] cq_valid;
-  logic [CtxIdxW-1:0] pick_q;
-  logic [CtxIdxW-1:0] pick;
+  // Offer each context's oldest committed micro-op
   always_comb begin
-    pick = pick_q;
-    for (int c = 0; c < NumCtx; c++) cq_valid[c] = (cq_rd_q[c] != cq_wr_q[c]);
-    for (int k = NumCtx; k >= 1; k--) begin
-      logic [CtxIdxW-1:0] c;
-      c = pick_q + CtxIdxW'(k);
-      if (cq_valid[c]) pick = c;
+    for (int c = 0; c < NumCtx; c++) begin
+      sdb_idx_t s;
+      s = cq_q[c][cq_rd_q[c][SdbW-1:0]];
+      head_valid_o[c] = (cq_rd_q[c] != cq_wr_q[c]);
+      head_o[c].slot = s;
+      head_o[c].moq = moq_q[s];
+      head_o[c].uop = uop_q[s];
+      head_o[c].indexed = indexed_q[s];
+      head_o[c].idx_slot = idx_slot_q[s];
+      head_o[c].masked = masked_q[s];
+      head_o[c].mask = mask_q[s];
     end
-    drain_valid_o = cq_valid[pick];
-    drain_slot_o  = cq_q[pick][cq_rd_q[pick][SdbW-1:0]];
-    drain_ctx_o   = ctx_t'(pick);
-    drain_moq_o   = moq_q[drain_slot_o];
-    drain_uop_o   = uop_q[drain_slot_o];
+  end
+
+  // Release the slots of drained micro-ops
+  logic [S-1:0] free_vec;
+  always_comb begin
+    free_vec = '0;
+    for (int c = 0; c < NumCtx; c++) begin
+      if (free_i[c]) begin
+        free_vec[free_slot_i[c]] = 1'b1;
+        if (indexed_q[free_slot_i[c]]) begin
+          free_vec[idx_slot_q[free_slot_i[c]][0]] = 1'b1;
+          if (idx_need_q[free_slot_i[c]] > IdxCntW'(RowsPerReg)) begin
+            free_vec[idx_slot_q[free_slot_i[c]][1]] = 1'b1;
+          end
+        end
+      end
+    end
   end
 
   // Slot state
@@ -155,16 +210,29 @@ module sph_lsq_sdb
     if (!rst_ni) begin
       valid_q <= '0;
       committed_q <= '0;
+      is_index_q <= '0;
       ctx_q <= '0;
       epoch_q <= '0;
       rob_q <= '0;
       moq_q <= '0;
       uop_q <= '0;
       rows_q <= '0;
+      indexed_q <= '0;
+      idx_slot_q <= '0;
+      idx_need_q <= '0;
+      idx_cnt_q <= '0;
+      masked_q <= '0;
+      mask_got_q <= '0;
+      mask_q <= '0;
     end else begin
       for (int s = 0; s < S; s++) begin
         for (int g = 0; g < NumLg; g++) begin
           if (xfer_hit[g][s]) rows_q[s][g][xfer_i[g].row] <= 1'b1;
+          if (index_hit[g][s]) idx_cnt_q[s][g] <= idx_cnt_q[s][g] + 1'b1;
+        end
+        if (mask_hit[s]) begin
+          mask_got_q[s] <= 1'b1;
+          mask_q[s] <= mask_i.bits;
         end
         for (int c = 0; c < NumCtx; c++) begin
           if (commit_hit[c][s]) committed_q[s] <= 1'b1;
@@ -172,17 +240,29 @@ module sph_lsq_sdb
         if (flush_i.valid && valid_q[s] && !committed_q[s] && (ctx_q[s] == flush_i.ctx)) begin
           valid_q[s] <= 1'b0;
         end
+        if (free_vec[s]) valid_q[s] <= 1'b0;
       end
-      if (drain_free_i) valid_q[drain_free_slot_i] <= 1'b0;
+
       if (take) begin
-        valid_q[take_slot] <= 1'b1;
-        committed_q[take_slot] <= 1'b0;
-        ctx_q[take_slot] <= disp_uop_i.ctx;
-        epoch_q[take_slot] <= disp_uop_i.epoch;
-        rob_q[take_slot] <= disp_uop_i.rob;
-        moq_q[take_slot] <= disp_uop_i.moq;
-        uop_q[take_slot] <= disp_uop_i.uop_idx;
-        rows_q[take_slot] <= '0;
+        for (int k = 0; k < 3; k++) begin
+          if (k <= int'(take_idx)) begin
+            valid_q[take_slot[k]] <= 1'b1;
+            committed_q[take_slot[k]] <= 1'b0;
+            is_index_q[take_slot[k]] <= (k != 0);
+            ctx_q[take_slot[k]] <= disp_uop_i.ctx;
+            epoch_q[take_slot[k]] <= disp_uop_i.epoch;
+            rob_q[take_slot[k]] <= disp_uop_i.rob;
+            moq_q[take_slot[k]] <= disp_uop_i.moq;
+            uop_q[take_slot[k]] <= disp_uop_i.uop_idx;
+            rows_q[take_slot[k]] <= '0;
+            indexed_q[take_slot[k]] <= (k == 0) && disp_uop_i.idx_valid;
+            idx_cnt_q[take_slot[k]] <= '0;
+            masked_q[take_slot[k]] <= (k == 0) && disp_uop_i.masked;
+            mask_got_q[take_slot[k]] <= 1'b0;
+          end
+        end
+        idx_slot_q[take_slot[0]] <= {take_slot[2], take_slot[1]};
+        idx_need_q[take_slot[0]] <= IdxCntW'(disp_uop_i.idx_rows);
       end
     end
   end
@@ -193,46 +273,75 @@ module sph_lsq_sdb
       cq_q <= '0;
       cq_rd_q <= '0;
       cq_wr_q <= '0;
-      pick_q <= '0;
     end else begin
       for (int c = 0; c < NumCtx; c++) begin
-        if (|commit_hit[c]) begin
+        if (|commit_data[c]) begin
           for (int s = 0; s < S; s++) begin
-            if (commit_hit[c][s]) cq_q[c][cq_wr_q[c][SdbW-1:0]] <= sdb_idx_t'(s);
+            if (commit_data[c][s]) cq_q[c][cq_wr_q[c][SdbW-1:0]] <= sdb_idx_t'(s);
           end
           cq_wr_q[c] <= cq_wr_q[c] + 1'b1;
         end
-      end
-      if (drain_take_i) begin
-        cq_rd_q[pick] <= cq_rd_q[pick] + 1'b1;
-        pick_q <= pick;
+        if (take_i[c]) cq_rd_q[c] <= cq_rd_q[c] + 1'b1;
       end
     end
   end
 
-  // Data arrays, one per lane group
+  // Grant one row read a cycle, round robin over the drains
+  logic [CtxIdxW-1:0] rd_last_q;
+  logic rd_any;
+  ctx_t rd_sel;
+  always_comb begin
+    rd_gnt_o = '0;
+    rd_any   = 1'b0;
+    rd_sel   = '0;
+    for (int k = 1; k <= NumCtx; k++) begin
+      logic [CtxIdxW-1:0] c;
+      c = rd_last_q + CtxIdxW'(k);
+      if (!rd_any && rd_req_i[c]) begin
+        rd_any = 1'b1;
+        rd_sel = ctx_t'(c);
+        rd_gnt_o[c] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_last_q <= CtxIdxW'(NumCtx - 1);
+    end else if (rd_any) begin
+      rd_last_q <= CtxIdxW'(rd_sel);
+    end
+  end
+
+  // Data and index rows, one RAM per lane group
   for (genvar g = 0; g < NumLg; g++) begin : gen_ram
     logic wr_en;
     sdb_idx_t wr_slot;
+    row_t wr_row;
     always_comb begin
-      wr_en   = |xfer_hit[g];
+      wr_en   = (|xfer_hit[g]) || (|index_hit[g]);
       wr_slot = '0;
+      wr_row  = xfer_i[g].row;
       for (int s = 0; s < S; s++) begin
         if (xfer_hit[g][s]) wr_slot = sdb_idx_t'(s);
+        if (index_hit[g][s]) begin
+          wr_slot = idx_slot_q[s][idx_cnt_q[s][g]>=IdxCntW'(RowsPerReg)];
+          wr_row  = row_t'(idx_cnt_q[s][g]);
+        end
       end
     end
 
-    sph_lsq_ram #(
+    sph_ram_1r1w #(
         .Depth(S * RowsPerReg),
         .Width(LgRowW)
     ) u_ram (
         .clk_i    (clk_i),
+        .rd_en_i  (rd_any),
+        .rd_addr_i({rd_slot_i[rd_sel], rd_row_i[rd_sel]}),
+        .rd_data_o(rd_data_o[g]),
         .wr_en_i  (wr_en),
-        .wr_addr_i({wr_slot, xfer_i[g].row}),
-        .wr_data_i(xfer_i[g].data),
-        .rd_en_i  (rd_en_i[g]),
-        .rd_addr_i({rd_slot_i, rd_row_i[g]}),
-        .rd_data_o(rd_data_o[g])
+        .wr_addr_i({wr_slot, wr_row}),
+        .wr_data_i(xfer_i[g].data)
     );
   end
 

@@ -34,27 +34,19 @@ module sph_lsq_check
     input logic    [NumPorts-1:0] mem_lsq_b_valid_i,
     input axi_b_t  [NumPorts-1:0] mem_lsq_b_i,
 
-    input logic [NumPorts-1:0] open_valid,
-    input logic [NumPorts-1:0] open_ready,
-    input ctx_t                open_ctx,
-    input logic [NumPorts-1:0] line_valid,
-    input ctx_t                line_ctx,
-
     input logic [NumCtx-1:0] rpt_valid,
     input logic [NumCtx-1:0] rpt_post,
     input logic [NumCtx-1:0] rpt_done
 );
 
-  // Track IDs in flight and the context of each staged write burst
+  // Track IDs in flight
   logic [NumPorts-1:0][NumRdTrk-1:0] rd_busy_q;
   logic [NumPorts-1:0][NumWrTrk-1:0] wr_busy_q;
-  ctx_t [NumPorts-1:0] stage_ctx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_busy_q   <= '0;
-      wr_busy_q   <= '0;
-      stage_ctx_q <= '0;
+      rd_busy_q <= '0;
+      wr_busy_q <= '0;
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
         if (mem_lsq_r_valid_i[p] && mem_lsq_r_i[p].last) rd_busy_q[p][mem_lsq_r_i[p].id] <= 1'b0;
@@ -63,7 +55,6 @@ module sph_lsq_check
         if (mem_lsq_b_valid_i[p]) wr_busy_q[p][mem_lsq_b_i[p].id] <= 1'b0;
         if (lsq_mem_aw_valid_o[p] && mem_lsq_aw_ready_i[p])
           wr_busy_q[p][lsq_mem_aw_o[p].id] <= 1'b1;
-        if (open_valid[p] && open_ready[p]) stage_ctx_q[p] <= open_ctx;
       end
     end
   end
@@ -111,9 +102,8 @@ module sph_lsq_check
   assert property (@(posedge clk_i) disable iff (!rst_ni) lsq_isc_valid_o |-> isc_lsq_ready_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) isc_lsq_valid_i |-> lsq_isc_ready_o);
 
-  // Send strided load groups of one block
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lsq_isc_valid_o |-> !lsq_isc_o.store && one_block(
+  // Send groups of one block
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lsq_isc_valid_o |-> one_block(
       lsq_isc_o.elems
   ));
 
@@ -156,10 +146,6 @@ module sph_lsq_check
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           lsq_mem_aw_valid_o[p] |-> lsq_mem_aw_o[p].addr[8] == p[0]);
     end
-
-    // Fill a write burst from one context only
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        line_valid[p] |-> line_ctx == stage_ctx_q[p]);
   end
 
   for (genvar g = 0; g < NumLg; g++) begin : gen_lg
@@ -221,11 +207,6 @@ bind sph_lsq sph_lsq_check u_sph_lsq_check (
     .mem_lsq_w_ready_i (mem_lsq_w_ready_i),
     .mem_lsq_b_valid_i (mem_lsq_b_valid_i),
     .mem_lsq_b_i       (mem_lsq_b_i),
-    .open_valid        (open_valid),
-    .open_ready        (open_ready),
-    .open_ctx          (open_burst.ctx),
-    .line_valid        (line_valid),
-    .line_ctx          (u_drain.m_ctx_q),
     .rpt_valid         (rpt_valid),
     .rpt_post          (rpt_post),
     .rpt_done          (rpt_done)
