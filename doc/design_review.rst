@@ -56,7 +56,10 @@ First review
      - Serious, last-wins invariant
      - Every write burst waits for the B of any earlier write of its context
        with overlapping bytes on that port.
-     - Not covered yet (scatters are not built).
+     - ``drain_independent`` (a second store held behind the first one's
+       B), ``scatter_chunk_overlap`` (16 equal indices) and
+       ``scatter_indexed`` (repeated indices across groups). The two scatter
+       tests wait for indexed stores at decode.
    * - 5
      - ``vle64ff`` with vl 512 where element 200 on returns DECERR trapped
        instead of trimming vl.
@@ -91,7 +94,9 @@ First review
      - Serious, overflow
      - An indexed store reserves 1 plus its index span (2 or 3 slots), and
        every enabled context's minimum is at least 3 slots.
-     - Not covered yet (indexed stores are not built).
+     - ``scatter_indexed`` at both SEWs and index EEWs, once indexed stores
+       decode. The store data buffer checker asserts that a store is taken
+       only into free slots.
    * - 10
      - At weights 1:1:2:4 a SEW 32 context does twice the element-operations
        per row of a SEW 64 one.

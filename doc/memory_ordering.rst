@@ -318,3 +318,150 @@ The pipeline model leaves out:
 * sorter traffic of context 1, multi-beat bursts and the W-before-AW
   allowance of the AXI ports
 * the transfer rows of a store, whose data is taken as copied at rename
+
+Store path
+----------
+
+A store writes memory only after it commits. Until then its data waits in
+the store data buffer, and after commit each context drains its own stores
+through its own drain engine, so that a context whose writes wait never holds
+up the stores of another context.
+
+Store data slots
+~~~~~~~~~~~~~~~~
+
+A slot holds one vector register. Every lane group writes its row slices of
+a slot through transfer rows (``XferStore``) before commit. The data sits in
+one RAM per lane group behind ``sph_ram_1r1w``, with a read latency of one
+cycle. Rename takes slots as listed below, and every enabled context must
+have a minimum (``sdb_min``) of at least 3 slots, so that its oldest indexed
+store always fits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Micro-op
+     - Slots
+     - What fills them
+   * - Unit-stride, strided, whole-register or mask store
+     - 1
+     - 4 data rows from every lane group
+   * - Indexed store, index group of 2 or 4 rows
+     - 2
+     - data rows, then the index rows
+   * - Indexed store, index group of 8 rows (index EEW 64 at SEW 32)
+     - 3
+     - data rows, then 4 index rows into each index slot
+
+Index rows (``XferIndex``) of one micro-op are placed in the order in which
+each lane group sends them, so the RS bank must send them in ascending row
+order. A masked store also waits for its mask bits on ``xlu_all_mask``. A
+micro-op is reported complete when its data rows, its index rows and its
+mask have all arrived. A flush frees the slots of every uncommitted store of
+the context at once. Committed stores keep their slots until they have
+drained.
+
+Drain
+~~~~~
+
+Each context takes its committed micro-ops in commit order. One micro-op is
+drained at a time per context, and the contexts share the read port of the
+slot RAMs in turn, one row a cycle.
+
+* Unit-stride, whole-register and mask stores go through the line cutter.
+  It cuts the bytes of the micro-op into bursts of up to 4 lines that stay
+  inside one 256-byte chunk, reads the rows each line needs and sets a strobe
+  for every byte that is active (inside ``vstart`` to ``vl`` and, for a
+  masked store, with its mask bit set).
+* Strided and indexed stores form groups of 16 aligned element numbers. The
+  drain reads the group's data rows and index rows, adds the base to each
+  index (or steps the strided addresses by 16 times the stride), drops
+  masked-off elements and elements outside the window, and sends the group
+  to the sorter in store mode. For each line of the sorted group it builds
+  one single-beat burst from the line's members, so duplicate addresses
+  keep the highest element.
+* A burst without any strobe is not sent, and a group without any element is
+  not sorted. An all-masked store therefore produces no AXI traffic.
+
+The sorter drops the groups of a context that is flushed. A drain whose group
+is in the sorter at a flush of its context sends the group again with the new
+epoch, because committed stores must survive the flush.
+
+Write ordering
+~~~~~~~~~~~~~~
+
+Each write tracker records the chunk of its burst and a mask of the 4-byte
+words that the burst writes (64 bits for the 256-byte chunk). A burst is held
+while any write tracker of its own context on the same port has its B
+outstanding and shares a word with it. This covers earlier stores and also
+earlier groups and micro-ops of the same store, so the last element wins
+across the whole instruction. Because every element of the subset is 4 or 8
+bytes and aligned, the word mask is exact for elements. The bytes of
+``vsm.v`` are held per word, which only adds a wait. Writes of different
+contexts are never held against each other. A held burst keeps its drain
+waiting, and only that context's drain.
+
+A store micro-op is finished when its last B response has returned, and a
+fence completes when every older store of its context is finished. A B
+response with SLVERR or DECERR raises the context's imprecise store error
+with the start address of the burst.
+
+Write trackers and staging
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each port picks among the contexts whose burst is not held by weighted
+deficit arbitration with a cost of one per beat, the context's weight and
+its burst credit. A context takes a tracker only while it holds fewer than
+its ``wrtrk_min`` plus ``wrtrk_cap`` trackers on that port and the free
+trackers still cover every other enabled context's unused minimum. A context
+that waits only for a shared tracker keeps gaining credit. The tracker is
+allocated in the cycle in which the port loads the AW register, together
+with a staging buffer. The port has two staging buffers of 4 beats in a RAM
+behind ``sph_ram_1r1w``. The burst is copied into its buffer one beat a cycle
+while the other buffer drains on W, and W follows AW order. The hold check
+uses the trackers as they were one cycle earlier, which is safe because a
+context offers its next burst only after the previous one has been copied.
+
+Store path tests
+~~~~~~~~~~~~~~~~
+
+The tests are in ``dv/tests/list_scatter.txt``. Strided, masked and indexed
+stores run with the reference model's ``mem_extended_legal`` switch set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Pass condition
+   * - ``drain_independent``
+     - Context 0 stores line A twice. The memory model holds the B of the
+       first write for 300 cycles. Once that write is held, context 1 starts
+       a load, three stores and a fence. Memory latency is 40 to 80 cycles.
+     - Context 1's fence completes within 300 cycles of its start and before
+       the held B is released. Line A sees exactly two writes, the second
+       after the release, and context 0's fence completes after it.
+   * - ``scatter_chunk_overlap``
+     - ``vsoxei64.v`` of 16 elements to 16 distinct lines of four chunks in
+       random order, then 16 equal indices.
+     - More than one AW is outstanding on a port at once, the equal indices
+       give exactly one write, and memory matches the reference (element 15
+       wins).
+   * - ``scatter_strided``
+     - Strided stores at SEW 32 and 64, LMUL 1 to 4, random vl and strides
+       (negative and zero included).
+     - Memory matches the reference.
+   * - ``scatter_masked``
+     - Masked unit-stride, strided and indexed stores at both SEWs, then
+       all-masked unit-stride, strided and indexed stores.
+     - Memory matches the reference, and the all-masked stores give no AW.
+   * - ``scatter_indexed``
+     - Ordered and unordered indexed stores at SEW 32 and 64 with index EEW
+       32 and 64, with repeated indices.
+     - Memory matches the reference.
+
+On both builds, in the simulator and in Verilator, ``drain_independent``
+passes. In the large build context 1's fence completes 175 cycles after its
+start (seed 1). The four other tests are listed in
+``dv/tests/known_issues.txt`` until strided, masked and indexed stores
+decode.
