@@ -26,7 +26,7 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall lint/verilator.vlt --top-module
 VERILATOR_TB := $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal \
 	-Wno-lint -Wno-style --top-module sph_tb -CFLAGS -O1 -x-assign unique -x-initial unique
 
-.PHONY: all ci lint lint-format test test-header test-fpu test-verilator test-sim elab coverage clean \
+.PHONY: all ci lint lint-format test test-header test-fpu test-store test-verilator test-sim elab coverage clean \
 	$(addprefix test-verilator-,$(BUILDS)) $(addprefix test-sim-,$(BUILDS)) $(addprefix lint-,$(BUILDS)) \
 	$(addprefix elab-,$(BUILDS))
 
@@ -64,7 +64,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	$(ELAB_CMD) $(ELAB_MODELS_FLAG) $(shell cat $(MODELS_F)) -f $(RTL_$*)
 
 # Self-checking tests in Verilator and in the simulator, both builds
-test: test-header test-fpu test-verilator test-sim
+test: test-header test-fpu test-store test-verilator test-sim
 
 # FP units against SoftFloat vectors
 FPU_TB_F := dv/unit/fpu/sph_fpu_tb.f
@@ -85,6 +85,27 @@ test-fpu: $(FPU_VECTORS)
 	@echo "test: FP units, simulator"
 	$(call SIM_UNIT_RUN,sph_fpu_tb,$(FPU_SEED),$(BUILD)/fpu_tb/cache) -f $(FPU_TB_F) +seed=$(FPU_SEED)
 	@mkdir -p $(BUILD)/results && echo "2 0" > $(BUILD)/results/fpu.txt
+
+# Store path against its own reference, both builds
+STORE_TB_F := dv/unit/store/sph_store_tb.f
+STORE_SEED ?= 1
+DEFINE_large :=
+DEFINE_small := +define+SPH_BUILD_SMALL
+VERILATOR_STORE := $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint \
+	-Wno-style --top-module sph_store_tb -CFLAGS -O1 -x-assign unique -x-initial unique
+
+test-store: $(addprefix test-store-,$(BUILDS))
+	@mkdir -p $(BUILD)/results && echo "$(words $(BUILDS) $(BUILDS)) 0" > $(BUILD)/results/store.txt
+
+$(addprefix test-store-,$(BUILDS)): test-store-%:
+	@mkdir -p $(BUILD)/store_tb_$*
+	@echo "test: store path, $* build, verilator"
+	$(VERILATOR_STORE) $(DEFINE_$*) -Mdir $(BUILD)/store_tb_$*/verilator -o sim -f $(STORE_TB_F) \
+	  > $(BUILD)/store_tb_$*/verilator_build.log 2>&1 || { tail -40 $(BUILD)/store_tb_$*/verilator_build.log; exit 1; }
+	$(BUILD)/store_tb_$*/verilator/sim +seed=$(STORE_SEED) +verilator+rand+reset+2 +verilator+seed+$(STORE_SEED)
+	@echo "test: store path, $* build, simulator"
+	$(call SIM_UNIT_RUN,sph_store_tb,$(STORE_SEED),$(BUILD)/store_tb_$*/cache) $(DEFINE_$*) -f $(STORE_TB_F) \
+	  +seed=$(STORE_SEED)
 
 # Register header against the register table
 test-header:

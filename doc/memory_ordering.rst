@@ -460,6 +460,18 @@ stores run with the reference model's ``mem_extended_legal`` switch set.
        32 and 64, with repeated indices.
      - Memory matches the reference.
 
+The store path also has a testbench of its own (``dv/unit/store``), which
+``make test-store`` runs on both builds in both simulators. It connects the
+store data buffer, one drain, the sorter and the write ports, and sends 60
+random stores: unit-stride, strided and ordered and unordered indexed, at
+SEW 32 and 64 and index EEW 32 and 64, LMUL 1 and 2, with random vl,
+vstart, masks (all-masked ones included), strides and repeated indices. It
+sends the transfer rows and masks itself, commits each micro-op once the
+buffer reports it complete, and answers writes with B responses in random
+order, writing memory only at the B. Its reference writes the active
+elements in ascending order. Memory must match the reference byte for byte,
+and an all-masked store must produce no AW.
+
 On both builds, in the simulator and in Verilator, ``drain_independent``
 passes. In the large build context 1's fence completes 175 cycles after its
 start (seed 1). The four other tests are listed in

@@ -1,0 +1,14 @@
+rtl/sph_pkg.sv
+rtl/sph_lsq_pkg.sv
+rtl/sph_lsq_st_pkg.sv
+rtl/sph_wdrr_arb.sv
+rtl/sph_ram_1r1w.sv
+rtl/models/fakeregfile_128x64.sv
+rtl/sph_isc_layer.sv
+rtl/sph_isc.sv
+rtl/sph_lsq_sdb.sv
+rtl/sph_lsq_drain.sv
+rtl/sph_lsq_wrport.sv
+rtl/check/sph_lsq_wrport_check.sv
+rtl/check/sph_lsq_sdb_check.sv
+dv/unit/store/sph_store_tb.sv
