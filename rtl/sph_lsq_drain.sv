@@ -138,6 +138,10 @@ module sph_lsq_drain
   logic [RowW-1:0] row_data;
   assign row_data = rd_data_i;
 
+  // Row as 32-bit words, for elements and indices, which are word aligned
+  logic [RowW/32-1:0][31:0] row_words;
+  assign row_words = rd_data_i;
+
   // Element geometry
   logic [1:0] size_log;
   logic [1:0] idx_log;
@@ -278,19 +282,19 @@ module sph_lsq_drain
     for (int j = 0; j < SorterWidth; j++) begin
       logic [RegByteW:0] data_byte;
       logic [RegByteW:0] index_byte;
-      logic [RowLog-1:0] data_pos;
-      logic [RowLog-1:0] index_pos;
+      logic [RowLog-3:0] data_word;
+      logic [RowLog-3:0] index_word;
       data_byte  = ((RegByteW + 1)'(gi_q) + (RegByteW + 1)'(j)) << size_log;
       index_byte = ((RegByteW + 1)'(gi_q) + (RegByteW + 1)'(j)) << idx_log;
-      data_pos   = data_byte[RowLog-1:0];
-      index_pos  = index_byte[RowLog-1:0];
+      data_word  = data_byte[RowLog-1:2];
+      index_word = index_byte[RowLog-1:2];
       if ((cap_kind_q == CapData) && (span_row_t'(data_byte >> RowLog) == cap_row_q)) begin
-        cap_data[j][31:0] = row_data[8*data_pos+:32];
-        if (size_log == 2'd3) cap_data[j][63:32] = row_data[8*data_pos+32+:32];
+        cap_data[j][31:0] = row_words[data_word];
+        if (size_log == 2'd3) cap_data[j][63:32] = row_words[{data_word[RowLog-3:1], 1'b1}];
       end
       if ((cap_kind_q == CapIndex) && (span_row_t'(index_byte >> RowLog) == cap_row_q)) begin
-        cap_index[j][31:0]  = row_data[8*index_pos+:32];
-        cap_index[j][63:32] = desc_q.idx64 ? row_data[8*index_pos+32+:32] : 32'b0;
+        cap_index[j][31:0]  = row_words[index_word];
+        cap_index[j][63:32] = desc_q.idx64 ? row_words[{index_word[RowLog-3:1], 1'b1}] : 32'b0;
       end
     end
   end
