@@ -422,6 +422,17 @@ while the other buffer drains on W, and W follows AW order. The hold check
 uses the trackers as they were one cycle earlier, which is safe because a
 context offers its next burst only after the previous one has been copied.
 
+Limits of this release
+~~~~~~~~~~~~~~~~~~~~~~
+
+Strided and indexed stores do not check their elements against the window
+before commit yet. The drain drops an element outside the window instead of
+writing it, so the window holds, but the store does not trap. Rename checks
+only that a context's slot credit is not zero, so an indexed store (2 or 3
+slots) must not be dispatched until rename compares the credit with its
+index span. The store data buffer checker asserts this. These forms still
+decode as illegal instructions, so neither case can arise today.
+
 Store path tests
 ~~~~~~~~~~~~~~~~
 
