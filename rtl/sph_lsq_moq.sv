@@ -439,7 +439,7 @@ module sph_lsq_moq
     drain_info_o.mode = drain_desc.mode;
     drain_info_o.size_log = (drain_desc.mode == MemMask) ?
         2'd0 : (data64(drain_desc.mode, drain_desc.sew64, drain_desc.eew64) ? 2'd3 : 2'd2);
-    drain_info_o.idx64 = drain_desc.eew64;
+    drain_info_o.idx64 = drain_desc.idx64;
     drain_info_o.base = drain_desc.base;
     drain_info_o.stride = drain_desc.stride;
     drain_info_o.elem_lo = drain_desc.vstart;
