@@ -752,11 +752,10 @@ module sph_issue_decode
   assign whole_log = (insn[31:29] == 3'd7) ? 2'd3 : ((insn[31:29] == 3'd3) ? 2'd2 : insn[30:29]);
   assign whole_vl = vl_t'((Vlen / 32) >> mem_eew64) << whole_log;
 
-  // Take unmasked unit-stride accesses, strided loads and indexed loads
-  // A masked load must not write v0
-  // Strided, indexed and masked stores are decoded and cracked like loads, but stay illegal
-  // while StoreFormsLegal is clear, because the store side does not take them yet.
-  localparam bit StoreFormsLegal = 1'b0;
+  // Take unit-stride, strided and indexed accesses
+  // A masked load must not write v0. Clearing StoreFormsLegal leaves only unmasked unit-stride
+  // stores legal.
+  localparam bit StoreFormsLegal = 1'b1;
   logic mem_form_any;
   assign mem_form_any = ((insn[27:26] == 2'b00) && (field_vs2 == '0)) || mem_strided || mem_indexed;
   assign mem_form_ok = (insn[31:28] == '0) && mem_form_any && (mem_load ? (vm || (field_vd != '0))
