@@ -71,7 +71,9 @@ package sph_tests_scatter_pkg;
       end
     endfunction
 
+    // Set the test base flag too, because the run copies it into the model after build
     function void extended();
+      mem_extended_legal = 1;
       model.mem_extended_legal = 1'b1;
     endfunction
 

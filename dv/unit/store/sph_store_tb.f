@@ -11,4 +11,5 @@ rtl/sph_lsq_drain.sv
 rtl/sph_lsq_wrport.sv
 rtl/check/sph_lsq_wrport_check.sv
 rtl/check/sph_lsq_sdb_check.sv
+rtl/check/sph_lsq_sdb_credit_check.sv
 dv/unit/store/sph_store_tb.sv

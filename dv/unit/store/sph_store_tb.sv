@@ -35,6 +35,8 @@ module sph_store_tb;
   logic disp_valid;
   uop_t disp_uop;
   logic [NumCtx-1:0][2:0] credit;
+  logic [NumCtx-1:0] sdb_shared;
+  logic [NumCtx-1:0] sdb_wait;
   xfer_data_t [NumLg-1:0] xfer;
   mask_dist_t mask;
   moq_idx_t [NumCtx-1:0] look_moq;
@@ -102,6 +104,8 @@ module sph_store_tb;
       .disp_valid_i(disp_valid),
       .disp_uop_i  (disp_uop),
       .credit_o    (credit),
+      .shared_o    (sdb_shared),
+      .wait_o      (sdb_wait),
       .xfer_i      (xfer),
       .mask_i      (mask),
       .look_moq_i  (look_moq),
