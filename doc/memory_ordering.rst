@@ -484,14 +484,18 @@ store always fits.
      - 4 data rows from every lane group
    * - Indexed store, index group of 2 or 4 rows
      - 2
-     - data rows, then the index rows
+     - data rows and index rows
    * - Indexed store, index group of 8 rows (index EEW 64 at SEW 32)
      - 3
-     - data rows, then 4 index rows into each index slot
+     - data rows, and 4 index rows into each index slot
 
-Index rows (``XferIndex``) of one micro-op are placed in the order in which
-each lane group sends them, so the RS bank must send them in ascending row
-order. A masked store also waits for its mask bits on ``xlu_all_mask``. A
+Rename dispatches a store only when the context's slot credit covers every
+slot of the micro-op. The store on the registered dispatch stage counts as
+held and its slots as taken, and it takes nothing if its context is flushed
+in that cycle. The lane groups send index rows before data rows, but the
+buffer tells the two kinds apart, so their order does not matter. Index rows
+(``XferIndex``) of one micro-op are placed in the order in which each lane
+group sends them, so the RS bank must send them in ascending row order. A masked store also waits for its mask bits on ``xlu_all_mask``. A
 micro-op is reported complete when its data rows, its index rows and its
 mask have all arrived. A flush frees the slots of every uncommitted store of
 the context at once. Committed stores keep their slots until they have
@@ -563,11 +567,7 @@ Limits of this release
 
 Strided and indexed stores do not check their elements against the window
 before commit yet. The drain drops an element outside the window instead of
-writing it, so the window holds, but the store does not trap. Rename checks
-only that a context's slot credit is not zero, so an indexed store (2 or 3
-slots) must not be dispatched until rename compares the credit with its
-index span. The store data buffer checker asserts this. These forms still
-decode as illegal instructions, so neither case can arise today.
+writing it, so the window holds, but the store does not trap.
 
 Store path tests
 ~~~~~~~~~~~~~~~~
