@@ -277,6 +277,7 @@ package sph_tests_scatter_pkg;
   class sph_test_scatter_forms extends sph_scatter_base;
     longint unsigned empty_lo;
     longint unsigned empty_hi;
+    longint unsigned index_at;
 
     function new(string name, virtual sph_tb_if vif);
       super.new(name, vif);
@@ -325,7 +326,9 @@ package sph_tests_scatter_pkg;
                        masked,
                        ordered
                        ));
-      load_index(0, sew, lmul, ieew, 16, base + 64'h2000, offsets);
+      // Give every case its own index table, because all preloads land before the run
+      load_index(0, sew, lmul, ieew, 16, index_at, offsets);
+      index_at += 64'h1000;
       add(0, rvv::vsetvli(5, 10, sew, lmul), vl);
       add(0, rvv::vle(sew, 8, 11), base);
       if (ordered) add(0, rvv::vsoxei(ieew, 8, 12, 16, !masked), out);
@@ -346,6 +349,7 @@ package sph_tests_scatter_pkg;
       preload_fp(base, 64, vlmax(64, 8));
       empty_lo = 0;
       empty_hi = 0;
+      index_at = base + 64'h4000;
 
       foreach (sews[s]) begin
         int sew = sews[s];
