@@ -194,10 +194,9 @@ module sph_issue_rename
         if (!rs_issue_ready_i[g][c] && !rs_issue_wait_i[g][c]) rs_wait[c] = 1'b0;
       end
 
-      // Store data slots, from the minimum or the shared part
-      // An indexed store also takes the slots of its index rows, one per register of indices.
+      // Store data slots, one more for each register of indices
       sdb_need[c] = 3'd1;
-      if (crack_i[c].idx_valid) sdb_need[c] = (crack_i[c].idx_rows > 4'd4) ? 3'd3 : 3'd2;
+      if (crack_i[c].idx_valid) sdb_need[c] = (crack_i[c].idx_rows > 4'(RowsPerReg)) ? 3'd3 : 3'd2;
       sdb_ok[c] = !crack_i[c].store || (lsq_issue_sdb_credit_i[c] >= sdb_need[c]);
       sdb_shared[c] = crack_i[c].store && lsq_issue_sdb_shared_i[c];
       sdb_wait[c] = crack_i[c].store && lsq_issue_sdb_wait_i[c];
