@@ -110,13 +110,15 @@ a reserved rounding mode (5 to 7). Encodings that RVV reserves, such as
        ``vfcvt.f.x.v``, masked or not
    * - Cross-lane
      - ``vmv.x.s``, ``vfmv.f.s``, ``vrgather`` (``.vv``, ``.vx``, ``.vi``),
-       masked or not
+       masked or not, and ``vcompress.vm``
 
 The ``.vi`` forms of the shifts take the immediate as unsigned, and every
 other ``.vi`` form sign-extends it, the unsigned compares included.
-``vcompress.vm`` is legal RVV and is added by a later release. Until then
-it traps as an illegal instruction. ``vrgather`` traps when vd overlaps vs2
-or, for ``.vv``, vs1, as RVV reserves. Its ``.vi`` immediate and ``.vx``
+``vrgather`` traps when vd overlaps vs2
+or, for ``.vv``, vs1, as RVV reserves. ``vcompress.vm`` traps when vd
+overlaps vs2 or the mask register vs1, when vstart is not 0, and in its
+masked encoding (vm = 0), which RVV reserves. It keeps every element of vd
+past the packed ones, up to VLMAX, undisturbed. Its ``.vi`` immediate and ``.vx``
 scalar are unsigned indices, and an index at or past VLMAX gives 0.
 
 Reductions, ``vcpop.m`` and ``vfirst.m`` trap as illegal instructions when
@@ -223,6 +225,10 @@ Operand roles:
      - source register (the vs2 field)
      - unused
      - old vd, when ``old_valid``
+   * - ``vcompress.vm``
+     - mask register (one register for every micro-op)
+     - vs2
+     - unused (the XLU reads ``old_vd``)
 
 Dispatch
 --------
@@ -307,7 +313,7 @@ RS banks.
      -
      - yes
      - the XLU
-   * - ``vrgather``, ``vmv.x.s`` and other XLU work
+   * - ``vrgather``, ``vcompress.vm``, ``vmv.x.s`` and other XLU work
      -
      -
      - yes
@@ -502,10 +508,10 @@ need them, in this order:
      - Taken by
      - Action
    * - Mask
-     - masked micro-ops
-     - Read row 0 of ``v0``. A compare or an element-wise micro-op
-       broadcasts its bits on ``xlu_all_mask``, and a reduction, ``vcpop.m``
-       or ``vfirst.m`` keeps the row.
+     - masked micro-ops, ``vcompress.vm``
+     - Read row 0 of ``v0`` (of ``vs1`` for ``vcompress.vm``). A compare or
+       an element-wise micro-op broadcasts its bits on ``xlu_all_mask``, and
+       any other job keeps the row.
    * - Start value
      - first micro-op of a reduction
      - Read row 0 of ``vs1`` into the context's accumulator.
@@ -519,10 +525,11 @@ need them, in this order:
        left the datapaths and, for a compare, every lane group has sent
        every row of every micro-op.
    * - Gather
-     - ``vrgather``
+     - ``vrgather``, ``vcompress.vm``
      - For each row ``r`` of the destination: read row ``r`` of ``vs1``
-       (``.vv`` only), read each source row that an active index reaches,
-       read row ``r`` of ``old_vd`` and write row ``r`` of ``vd``.
+       (``vrgather.vv`` only), read each source row that an active index
+       reaches or that holds a kept element of the row, read row ``r`` of
+       ``old_vd`` and write row ``r`` of ``vd``.
    * - Old rows
      - last micro-op of a compare or reduction
      - Read rows 0 to 3 of ``old_vd`` and write them to ``vd``, row 0 with
@@ -580,6 +587,26 @@ row keeps its decoded indices (in range, source row, position) and collects
 the picked elements as the source rows return. Active elements past VLMAX
 become 0, and inactive, prestart and tail elements keep the old value. A
 gather micro-op reads at most 1 + 4m + 1 rows per destination row.
+
+``vcompress.vm`` runs as a gather with the same table of source registers,
+one micro-op per destination register. Each micro-op reads the mask register
+(``vs1``) in its mask step. An element is kept when its mask bit is set and
+it is below vl, which decode passes in ``scalar``. Destination row ``d`` of
+the group (``d = 4 x uop_idx + r``) takes the kept elements of ranks
+``d x E`` to ``d x E + E - 1``, where ``E`` is the number of elements in a
+row (``2 x NumLanes`` at SEW 32, ``NumLanes`` at SEW 64). The context walks
+the source rows in order, one row per cycle, and keeps the rank of the first
+kept element of the row under the walk. A row whose kept elements all rank
+below the destination row is passed over without a read. The walk stops for
+this destination row at the first row whose first rank lies past it, or at
+the end of the group. A source row whose kept elements spill into the next
+destination row is read again for that row. Each row read holds at least one
+element of the destination row, so a destination row reads at most ``E``
+source rows. The walk goes on from one micro-op to the next and restarts
+when the last micro-op of the instruction leaves the queue or the context is
+flushed. Destination elements that no kept element reaches keep the old
+value of ``vd``. With vl = 0 decode completes the instruction without a
+micro-op.
 
 For ``vmv.x.s`` and ``vfmv.f.s`` the XLU reports element 0 of ``vs2``
 (sign-extended at SEW 32 for ``vmv.x.s``, NaN-boxed for ``vfmv.f.s``) on

@@ -406,6 +406,7 @@ module sph_issue_ctx
         crack_d.wait_xlu = 1'b1;
         crack_d.vd_valid = 1'b1;
         crack_d.old_valid = 1'b1;
+        if (head.op == OpCompress) crack_d.vs1 = head.vs1;
       end
       KindMaskLogic: begin
         crack_d.to_rs = 1'b1;

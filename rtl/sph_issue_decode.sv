@@ -134,6 +134,7 @@ module sph_issue_decode
   localparam logic [5:0] F6Fredmax = 6'b000111;
   localparam logic [5:0] F6Mvnr = 6'b100111;
   localparam logic [5:0] F6Rgather = 6'b001100;
+  localparam logic [5:0] F6Compress = 6'b010111;
 
   // vs1 field of the unary encodings
   localparam logic [4:0] Vs1Id = 5'b10001;
@@ -602,6 +603,20 @@ module sph_issue_decode
       !(!vm && (field_vd == '0));
   assign gather_last = 3'((4'd1 << lmul_log) - 4'd1);
 
+  // vcompress, from element 0 with vd apart from vs2 and the mask
+  logic compress_hit;
+  logic compress_legal;
+  logic compress_mask_inside;
+
+  assign compress_hit = (funct6 == F6Compress) && (funct3 == Opmvv) && vm;
+  assign compress_mask_inside = ({1'b0, field_vs1} >= {1'b0, field_vd}) &&
+      ({1'b0, field_vs1} < ({1'b0, field_vd} + (6'd1 << lmul_log)));
+  assign compress_legal = compress_hit && !vill_i && aligned(
+      field_vd, lmul_log
+  ) && aligned(
+      field_vs2, lmul_log
+  ) && (field_vd != field_vs2) && !compress_mask_inside && (vstart_i == '0);
+
   // vmerge and vfmerge, two micro-ops per register
   logic merge_hit;
   logic merge_fp;
@@ -879,6 +894,7 @@ module sph_issue_decode
   logic mlog_sel;
   logic merge_sel;
   logic gather_sel;
+  logic compress_sel;
   logic mvsx_sel;
   logic mvnr_sel;
   logic cfg_sel;
@@ -891,6 +907,7 @@ module sph_issue_decode
   assign mlog_sel = is_v && mlog_legal;
   assign merge_sel = is_v && merge_legal;
   assign gather_sel = is_v && gather_legal;
+  assign compress_sel = is_v && compress_legal;
   assign mvsx_sel = is_v && mvsx_legal;
   assign mvnr_sel = is_v && mvnr_legal;
   assign cfg_sel = is_v && cfg_hit;
@@ -966,6 +983,15 @@ module sph_issue_decode
       entry_o.vs1_valid = arith_vv;
       entry_o.vs2_valid = 1'b1;
       entry_o.scalar = (funct3 == Opivi) ? XlenW'(field_vs1) : issue_i.rs1;
+      entry_o.uop_first = '0;
+      entry_o.uop_last = gather_last;
+    end else if (compress_sel) begin
+      entry_o.kind = body_empty ? KindSingle : KindGather;
+      entry_o.op = OpCompress;
+      entry_o.fu = FuXlu;
+      entry_o.vs1_valid = 1'b1;
+      entry_o.vs2_valid = 1'b1;
+      entry_o.scalar = XlenW'(vl_i);
       entry_o.uop_first = '0;
       entry_o.uop_last = gather_last;
     end else if (merge_sel) begin
@@ -1062,7 +1088,7 @@ module sph_issue_decode
   assign vset_vill_o = cfg_vill;
   assign vset_vl_o = cfg_vl;
   assign vstart_we_o = arith_sel || scalar_sel || cmp_sel || red_sel || mlog_sel || merge_sel ||
-      gather_sel ||
+      gather_sel || compress_sel ||
       mvsx_sel ||
       mvnr_sel || mem_legal || cfg_sel || (csr_legal && csr_write && (csr_num == CsrVstart));
   assign vstart_o = csr_legal ? csr_vstart : '0;

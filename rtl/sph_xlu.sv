@@ -167,7 +167,7 @@ module sph_xlu
     issue_job.kind = JobMaskDist;
     if (is_compare(issue_all_uop_i.op)) begin
       issue_job.kind = JobCompare;
-    end else if (issue_all_uop_i.op inside {OpRgather, OpRgatherX}) begin
+    end else if (issue_all_uop_i.op inside {OpRgather, OpRgatherX, OpCompress}) begin
       issue_job.kind = JobGather;
     end else if (issue_all_uop_i.fu == FuXlu) begin
       issue_job.kind = (issue_all_uop_i.op inside {OpMvXs, OpFmvFs, OpCpop, OpFirst}) ? JobScalar :
@@ -178,7 +178,8 @@ module sph_xlu
     issue_job.op = issue_all_uop_i.op;
     issue_job.sew64 = issue_all_uop_i.sew64;
     issue_job.frm = issue_all_uop_i.frm;
-    issue_job.masked = issue_all_uop_i.masked;
+    // The vcompress mask is read from vs1 in the mask step
+    issue_job.masked = issue_all_uop_i.masked || (issue_all_uop_i.op == OpCompress);
     issue_job.uop_idx = issue_all_uop_i.uop_idx;
     issue_job.last = issue_all_uop_i.uop_last;
     issue_job.vd = issue_all_uop_i.vd;
@@ -246,6 +247,9 @@ module sph_xlu
   logic [NumCtx-1:0][4:0] gather_src;
   logic [NumCtx-1:0] head_sew64;
   logic [NumCtx-1:0] head_by_scalar;
+  logic [NumCtx-1:0] head_compress;
+  logic [NumCtx-1:0] head_last;
+  logic [NumCtx-1:0][2:0] head_uop_idx;
   xlen_t [NumCtx-1:0] head_scalar;
   preg_t [NumCtx-1:0] head_vs1;
   preg_t [NumCtx-1:0] head_old;
@@ -323,7 +327,7 @@ module sph_xlu
         step_use[c] = is_fred(job_head[c].op) ? UseFred : UseReduce;
       end
       if (step == StepW'(StepMask)) begin
-        step_preg[c] = job_head[c].v0;
+        step_preg[c] = (job_head[c].op == OpCompress) ? job_head[c].vs1 : job_head[c].v0;
         step_row[c]  = '0;
         step_use[c]  = (job_head[c].kind inside {JobMaskDist, JobCompare}) ? UseMaskDist : UseMask;
       end else if (step == StepW'(StepInit)) begin
@@ -347,6 +351,9 @@ module sph_xlu
     assign gather_clear[c] = job_pop[c] && (job_head[c].kind == JobGather);
     assign head_sew64[c] = job_head[c].sew64;
     assign head_by_scalar[c] = job_head[c].by_scalar;
+    assign head_compress[c] = (job_head[c].op == OpCompress);
+    assign head_last[c] = job_head[c].last;
+    assign head_uop_idx[c] = job_head[c].uop_idx;
     assign head_scalar[c] = job_head[c].scalar;
     assign head_vs1[c] = job_head[c].vs1;
     assign head_old[c] = job_head[c].old_vd;
@@ -697,6 +704,10 @@ module sph_xlu
       .clear_i     (gather_clear),
       .sew64_i     (head_sew64),
       .by_scalar_i (head_by_scalar),
+      .compress_i  (head_compress),
+      .last_i      (head_last),
+      .uop_idx_i   (head_uop_idx),
+      .mask_i      (mask_q),
       .scalar_i    (head_scalar),
       .count_i     (gather_count_q),
       .vs1_i       (head_vs1),
