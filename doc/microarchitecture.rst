@@ -69,8 +69,13 @@ a reserved rounding mode (5 to 7). Encodings that RVV reserves, such as
      - ``vsetvli``, ``vsetivli``, ``vsetvl``, CSR accesses to ``vstart``,
        ``vl``, ``vtype``, ``vlenb``
    * - Memory
-     - ``vle32.v``, ``vle64.v``, ``vse32.v``, ``vse64.v``, ``vlse32.v``,
-       ``vlse64.v``, unmasked
+     - Unit-stride ``vle32.v``, ``vle64.v``, ``vse32.v``, ``vse64.v``,
+       strided ``vlse32.v``, ``vlse64.v``, ``vsse32.v``, ``vsse64.v``,
+       indexed ``vluxei32.v``, ``vluxei64.v``, ``vloxei32.v``,
+       ``vloxei64.v``, ``vsuxei32.v``, ``vsuxei64.v``, ``vsoxei32.v``,
+       ``vsoxei64.v``, masked or not, and the whole-register loads
+       ``vl<n>re32.v``, ``vl<n>re64.v``. Fault-only-first loads, ``vlm.v``,
+       ``vsm.v`` and ``vs<n>r.v`` are not built in this release and trap
    * - Integer
      - ``vadd``, ``vsub``, ``vrsub``, ``vand``, ``vor``, ``vxor``, ``vsll``,
        ``vsrl``, ``vsra``, ``vminu``, ``vmin``, ``vmaxu``, ``vmax`` in the
@@ -130,8 +135,8 @@ keeps its old value. ``vmv<n>r.v`` moves n x VLEN / SEW elements whatever vl
 is, needs vd and vs2 aligned to n and traps while vill is set.
 ``vmv.s.x`` and ``vfmv.s.f`` write element 0 only when vl is above 0 and
 vstart is 0. ``vfredusum`` adds in element order exactly as ``vfredosum``
-does, so both give the same result. The FP flags of FP reductions are not
-reported in this release (see the README).
+does, so both give the same result. FP reductions accrue the flags of every
+add or compare into the instruction's completion response.
 
 Register layout
 ---------------
