@@ -28,7 +28,8 @@ First review
      - Read-tracker minimum of at least 8 per port for an enabled context.
        Early loads never take the last 8 of their own minimum, and a
        dispatched request beats an early one within a context.
-     - Not covered yet (gathers are not built).
+     - ``early_dispatched_deadlock``, ``early_dispatched_deadlock_two`` and
+       ``mem_spmv_two_ctx``.
    * - 2
      - ``vsetvli e64,m8``, a gather faulting at element 100, and a younger
        ``vsetvli e32,m1`` already decoded. After the flush decode kept
@@ -38,8 +39,8 @@ First review
        vill, which a flush copies back to decode. Decode clears vstart once
        the instruction that used it is cracked.
      - ``fault_with_younger_vset`` covers the same sequence with a
-       unit-stride load faulting on its window. The gather form is not
-       covered yet (gathers are not built).
+       unit-stride load faulting on its window, and ``gather_fault_resume``
+       and ``mem_gather_fault`` the gather form.
    * - 3
      - A committed ``vse64`` waits for B, an illegal instruction traps, and
        a ``vle64`` of the same address follows the trap-acknowledge. The
@@ -58,15 +59,16 @@ First review
        with overlapping bytes on that port.
      - ``drain_independent`` (a second store held behind the first one's
        B), ``scatter_chunk_overlap`` (16 equal indices) and
-       ``scatter_indexed`` (repeated indices across groups). The two scatter
-       tests wait for indexed stores at decode.
+       ``scatter_indexed`` (repeated indices across groups), and
+       ``mem_scatter_dups`` across micro-ops at LMUL 8.
    * - 5
      - ``vle64ff`` with vl 512 where element 200 on returns DECERR trapped
        instead of trimming vl.
      - Moderate, wrong result
      - Decode waits until every line of the load has returned or been cut,
        then trims vl, and traps only at element 0.
-     - Not covered yet (fault-only-first loads are not built).
+     - Not built yet. ``mem_fof`` and ``fof_bus_error`` fail and are listed
+       as known issues.
    * - 6
      - Three gathering contexts stretch a victim's 16 beats per port to 64
        cycles, and memory queueing adds about 20, for about 1.6 times the
@@ -74,29 +76,31 @@ First review
      - Serious, target
      - Trackers are allocated only as AR or AW issue, and deficit
        arbitration keeps a bounded burst credit for an idle context.
-     - ``make isolation``, which cannot run until gathers are built.
+     - ``make isolation``.
    * - 7
      - ``vle32 v4``, ``vsll.vi v4`` at e32/m4, then ``vluxei32`` at e64/m8.
        Micro-op 1 reads rows 2 and 3 of v4 but was woken by rows 0 and 1.
      - Serious, wrong data
      - Rename records the index tags, first row and row count, and each
        step checks exactly the rows it reads.
-     - Not covered yet (indexed accesses are not built).
+     - ``mem_index_rows`` and ``gather_forms``.
    * - 8
      - ``vmv8r.v v8, v16`` with vl 37 dropped micro-ops 1 to 7.
      - Moderate, wrong data
      - Whole-register moves, loads and stores use n x VLEN / EEW elements
        whatever vl is. vstart still applies.
-     - Not covered yet (whole-register forms are not built).
+     - ``xlu_mask_moves`` (``vmv<n>r.v``) and ``whole_reg_loads``.
+       Whole-register stores are not built yet.
    * - 9
      - ``vsuxei64`` at SEW 64 needs 512 bytes of data and 512 of indices in
        one slot of 512 bytes.
      - Serious, overflow
      - An indexed store reserves 1 plus its index span (2 or 3 slots), and
        every enabled context's minimum is at least 3 slots.
-     - ``scatter_indexed`` at both SEWs and index EEWs, once indexed stores
-       decode. The store data buffer checker asserts that a store is taken
-       only into free slots.
+     - ``scatter_indexed`` at both SEWs and index EEWs, and
+       ``mem_scatter_slots``. The store data buffer checkers assert that a
+       store is taken only into free slots and that the credit never
+       promises more than the free slots.
    * - 10
      - At weights 1:1:2:4 a SEW 32 context does twice the element-operations
        per row of a SEW 64 one.
@@ -170,7 +174,7 @@ Second review
        destination is renamed, and free the old destination when the last
        micro-op commits. Decode allows vd = v0 for masked compares and
        reductions.
-     - Not covered yet (reductions and compares are not built).
+     - ``xlu_reduce`` and ``xlu_compare``.
    * - 16
      - With vl = 0, ``vmv.x.s`` was dropped with every other micro-op past
        vl, and the core got a stale scalar with good status.
@@ -178,8 +182,7 @@ Second review
      - A micro-op that returns a scalar is never dropped. ``vmv.x.s`` and
        ``vfmv.f.s`` ignore vl and vstart, ``vcpop.m`` returns 0 and
        ``vfirst.m`` returns -1 at vl = 0.
-     - ``mv_x_s_vl0`` for ``vmv.x.s``. ``vfmv.f.s``, ``vcpop.m`` and
-       ``vfirst.m`` are not built yet.
+     - ``mv_x_s_vl0`` and ``xlu_scalar``.
    * - 17
      - One context's FP32 ``vfredosum`` holds the cross-lane unit for about
        192 cycles a step, so another context's masked LMUL 8 ``vadd.vv``
@@ -188,7 +191,7 @@ Second review
      - The cross-lane unit arbitrates every cycle and keeps an ordered sum's
        row and accumulator per context, so other contexts use it while an
        add is in flight.
-     - Not covered yet (reductions are not built).
+     - ``xlu_redsum_latency`` and ``xlu_directed_osum_neighbour``.
    * - 18
      - Four contexts enabled, three idle. Each idle one keeps its minimum of
        3 store slots, so the active one holds 7 of 16, and its LMUL 8 loop
@@ -207,3 +210,73 @@ Second review
        private registers of the same context with copy micro-ops, also
        while the context is idle, and returns the shared registers.
      - Not covered yet.
+
+Third review
+------------
+
+The changes made since the second review were reviewed from the documents
+alone: the registered dispatch stage, claims on shared pools, the stale-epoch
+rule, the lane group's load-row path and operand collector, both sides of the
+load-store queue and the cross-lane unit. The stale-epoch rule, the claims,
+the readiness counting of RS entries, ROB entries and cross-lane jobs on the
+dispatch stage, the order of index transfers against stores and the sorter's
+buffer admission rule were worked through without a fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 9 30 27
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 20
+     - A context has 4 free store data slots. Rename grants micro-op 0 of a
+       ``vsuxei64`` at SEW 32 (3 slots), and in the next cycle the credit
+       counts it as one slot, so micro-op 1 (3 more) is granted as well.
+     - Serious, overflow
+     - The store data buffer counts the store on the dispatch stage as 1
+       plus its index slots, and rename grants a store only when the credit
+       covers all of its slots.
+     - The store data credit checker (``sph_lsq_sdb_credit_check``), with
+       the indexed store tests.
+   * - 21
+     - ``vle64.v v8`` with vl 64. The burst of rows 2 and 3 returns first
+       and both rows are posted. Line 1 of the other burst then returns
+       SLVERR, a fault at element 8, and rows 2 and 3 still hold loaded
+       elements past vstart.
+     - Serious, wrong data
+     - The load-store queue sends a repair post for every row already
+       posted, with only the halves below the fault delivered, the row is
+       merged from the old destination again, and the fault is reported
+       after the repairs.
+     - Not fixed yet. ``load_bus_error`` faults only on the first line
+       returned.
+   * - 22
+     - The throughput loop needs about 120 lines in flight per port, but
+       early loads may not take the last 8 trackers of the minimum, so at
+       reset values a context holds at most 104 lines per port, about
+       85% of the bandwidth with no margin.
+     - Serious, target
+     - Not fixed yet. Either more read trackers per port or a stated
+       configuration for the target, measured by ``make throughput``.
+     - ``make throughput``.
+   * - 23
+     - ``vfmacc.vv`` with vs1, vs2 and vd on even registers, beside a
+       ``vse64`` of an even register. The FMA rows need three reads of one
+       bank in four cycles, a store transfer row takes one of them, and the
+       oldest-first collector then slips a cycle on every store row.
+     - Moderate, target
+     - Not fixed yet. A transfer row should take only a bank the collector
+       leaves idle, and write-back should be reserved per bank write port.
+     - ``lane_rate_fmacc`` measures FMA rows alone. The mixed case is not
+       covered yet.
+   * - 24
+     - A masked ``vadd`` of a context inside its minimums waits for its mask
+       step behind three contexts that hold their cross-lane credit, about
+       110 cycles that the stated commit bound leaves out.
+     - Moderate, stated bound
+     - Not fixed yet. The bound in the microarchitecture guide holds for
+       unmasked lane micro-ops only, and needs a cross-lane term.
+     - ``iso_min_share_commit`` runs unmasked work only.
