@@ -42,7 +42,7 @@ package sph_tests_prog_pkg;
       longint unsigned d;
       int e;
       sph_prog_step_t step;
-      fd = $fopen({TraceDir, prog_name, ".trace"}, "r");
+      fd = $fopen({TraceDir, prog_name, $sformatf(".vlen%0d.trace", Vlen)}, "r");
       if (fd == 0) sph_tb_log::fail($sformatf("cannot open the trace of %s", prog_name));
       lo = 0;
       hi = 0;
