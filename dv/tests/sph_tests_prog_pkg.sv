@@ -14,7 +14,7 @@ package sph_tests_prog_pkg;
     longint unsigned scalar;
   } sph_prog_step_t;
 
-  // Replay of the traced programs, each on its own context
+  // Replay of the traced programs, in consecutive blocks of programs per context
   class sph_test_program extends sph_tb_test;
     localparam string TraceDir = "dv/tests/cases/rvv/";
 
@@ -147,7 +147,7 @@ package sph_tests_prog_pkg;
         ctx_hi[c] = 0;
       end
       foreach (programs[p]) begin
-        int ctx = p % NumCtx;
+        int ctx = p * NumCtx / programs.size();
         longint unsigned lo;
         longint unsigned hi;
         sph_prog_step_t steps[$];
