@@ -38,7 +38,6 @@ rtl/sph_isc_layer.sv
 rtl/sph_isc.sv
 rtl/sph_lsq_pkg.sv
 rtl/sph_lsq_st_pkg.sv
-rtl/sph_lsq_ram.sv
 rtl/sph_lsq_moq.sv
 rtl/sph_lsq_agen.sv
 rtl/sph_lsq_rdidx.sv
