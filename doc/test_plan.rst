@@ -131,6 +131,138 @@ Directed tests
 The register header is checked against the register table of the
 interface guide by ``dv/tests/check_regs_header.py``.
 
+Memory tests
+------------
+
+These tests run from ``dv/tests/list_mem.txt``, ``list_gather.txt`` and
+``list_scatter.txt``. Every store is checked in the final memory image, and
+the scatter tests also watch every write burst on the AXI write channel.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``mem_gather_forms``, ``mem_scatter_forms``, ``gather_forms``
+     - Every indexed load or store form at both index EEWs, both SEWs and
+       LMUL 1 to 8, ordered and unordered
+   * - ``scatter_strided``, ``scatter_masked``, ``scatter_indexed``
+     - Strided, masked and indexed stores at both SEWs
+   * - ``mem_strided_store``
+     - Strided stores with positive, negative, zero and line-sized strides
+   * - ``masked_loads``, ``mem_masked``
+     - Masked unit-stride, strided and indexed loads, and for
+       ``mem_masked`` masked stores and fault-only-first loads as well
+   * - ``whole_reg_loads``
+     - Whole-register loads ignore vl and vtype while vstart still applies
+   * - ``mem_whole_mask``
+     - Whole-register and mask loads and stores with vl below VLMAX
+   * - ``mem_fof``, ``fof_bus_error``
+     - Fault-only-first loads trimmed by the window and by SLVERR
+       mid-vector, and trapping at element 0
+   * - ``mem_gather_fault``, ``gather_fault_resume``
+     - A gather at LMUL 8 faulting mid-vector with younger work (a
+       ``vsetvli`` among it) decoded before the trap, resumed from vstart
+   * - ``mem_index_rows``
+     - Index rows written by an arithmetic step just before the gather
+       that reads them
+   * - ``mem_scatter_slots``
+     - Indexed stores at every store data slot span while another context
+       holds the shared slots
+   * - ``mem_scatter_dups``, ``scatter_chunk_overlap``
+     - A 16-way identical-index scatter, duplicates across sorter groups and
+       micro-ops at LMUL 8 with writes completed out of order, and a scatter
+       over four interleave chunks with several writes open. Each element
+       must be written once and the highest element must win
+   * - ``mem_masked_off_store``
+     - Stores whose every element is masked off, which must make no request
+   * - ``mem_scatter_hold``, ``drain_independent``
+     - A scatter held on its B keeps its own context's gather waiting and
+       no other context's loads or drain
+   * - ``mem_overlap``, ``mem_overlap_unit``, ``loads_after_stores``
+     - Loads and stores of one context on the same bytes in every order with
+       slow B, unit-stride stores against loads on windows that meet inside
+       an interleave chunk, and gathers and strided loads behind older
+       stores
+   * - ``mem_store_b_error``
+     - SLVERR and DECERR on the B of committed scatters and strided stores,
+       raising the context's imprecise error
+   * - ``mem_spmv_two_ctx``
+     - Two contexts run SpMV gathers on adjacent windows with small tracker
+       minimums under full early issue
+   * - ``early_dispatched_deadlock``, ``early_dispatched_deadlock_two``
+     - SpMV-like loops behind gathers on four and on two contexts with the
+       read trackers contended, which must finish under the watchdog
+   * - ``rate_gather_strided``
+     - The sorter's input rate for a gather and a strided load with every
+       ready held high
+   * - ``mem_random``
+     - Random streams over every load and store form on every context
+
+Cross-lane tests
+----------------
+
+The tests of ``dv/tests/list_xlu_directed.txt`` are checked against the
+reference model, and those of ``dv/tests/list_xlu.txt`` through the
+``predict`` hook described above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``xlu_directed_compare``, ``xlu_directed_fcompare``
+     - Integer compares in every form, masked and not, with partial vl and
+       vd on a source and on v0, and FP compares with NaNs, zeros of both
+       signs and equal values
+   * - ``xlu_directed_reduce``, ``xlu_directed_freduce``
+     - Every integer reduction at both SEWs and several LMULs, and FP
+       reductions, ordered and not, in every rounding mode, masked and not
+   * - ``xlu_directed_scalar``, ``xlu_scalar``
+     - Scalar moves and mask counts, with vl 0 among the lengths
+   * - ``xlu_directed_mask_logic``, ``xlu_mask_moves``
+     - Mask-register logic, ``vmv.s.x``, ``vfmv.s.f`` and whole-register
+       moves below VLMAX
+   * - ``xlu_directed_merge``
+     - Merges in every form with vd on vs1, on vs2 and on both
+   * - ``xlu_directed_gather``, ``xlu_compress``
+     - Register gathers in every form with indices past VLMAX, and
+       ``vcompress.vm`` after a gather
+   * - ``xlu_directed_all_ctx``
+     - Every context reduces and compares at once
+   * - ``xlu_directed_osum_neighbour``, ``xlu_redsum_latency``
+     - Short reductions of one context beside long ordered sums of another
+   * - ``xlu_fredosum_exact``
+     - ``vfredosum`` against sequential SoftFloat sums, bit for bit
+   * - ``xlu_illegal``
+     - Every illegal class traps with cause 2 and the context goes on
+   * - ``xlu_random``, ``xlu_random_no_compress``
+     - Random streams over the whole subset on every context, with and
+       without ``vcompress.vm``
+
+Arithmetic and program tests
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``int_ops``, ``fp_ops``
+     - Every integer and multiply instruction in every form, and every FP
+       instruction in every rounding mode with corner operands
+   * - ``chain_fmacc``
+     - ``vle``, ``vfmacc.vv`` and ``vse`` chained at every LMUL and both
+       SEWs, then dependent chains across the arithmetic classes
+   * - ``random_arith``
+     - Random streams of the arithmetic subset on every context
+   * - ``prog_spmv_csr``, ``prog_spmv_ell``, ``prog_sptrsv``,
+       ``prog_histogram``
+     - Each RVV program, built with the RISC-V GCC and traced by Spike at
+       the build's VLEN, replayed by one core model
+   * - ``prog_all``
+     - The four programs replayed together, one per context
+
 Isolation tests
 ---------------
 
@@ -196,33 +328,18 @@ Planned tests
 
    * - Area
      - Case
-   * - Traps
-     - Gather faulting mid-vector with a younger vsetvl in flight, resumed
-       from vstart
-   * - Ordering
-     - Scatter duplicates across sorter groups and micro-ops at LMUL 8 with
-       writes completed out of order, and a 16-way identical-index scatter
    * - Ordering
      - Scatter fed by a slow FMA followed by a gather of the same table at
        LMUL 8, beside another context's strided loads, which must not stall
-   * - Ordering
-     - An all-masked indexed store produces no traffic
-   * - Faults
-     - vle64ff with SLVERR and DECERR mid-vector and at element 0, and with
-       window faults
    * - Registers
      - vredsum.vs with vd inside the vs2 group at LMUL 4, masked compares
        and reductions writing v0
-   * - Cross-lane
-     - vcpop.m returns 0 and vfirst.m returns -1 at vl = 0
    * - Isolation
      - A context's FP32 vfredosum beside another context's masked LMUL 8
        vadd.vv, whose latency is checked against the stated bound
    * - Isolation
      - Three contexts leave the shared register pool full of architectural
        state and go idle, and a fourth runs the throughput loop
-   * - Isolation
-     - Two contexts run SpMV with small minimums under full early issue
 
 Targets
 -------
