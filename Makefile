@@ -26,7 +26,7 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall lint/verilator.vlt --top-module
 VERILATOR_TB := $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal \
 	-Wno-lint -Wno-style --top-module sph_tb -CFLAGS -O1 -x-assign unique -x-initial unique
 
-.PHONY: all ci lint lint-format test test-header test-fpu test-store test-verilator test-sim elab coverage clean coalescing \
+.PHONY: all ci lint lint-format test test-header test-fpu test-store test-lane-group test-verilator test-sim elab coverage clean coalescing \
 	$(addprefix test-verilator-,$(BUILDS)) $(addprefix test-sim-,$(BUILDS)) $(addprefix lint-,$(BUILDS)) \
 	$(addprefix elab-,$(BUILDS))
 
@@ -64,7 +64,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	$(ELAB_CMD) $(ELAB_MODELS_FLAG) $(shell cat $(MODELS_F)) -f $(RTL_$*)
 
 # Self-checking tests in Verilator and in the simulator, both builds
-test: test-header test-fpu test-store test-verilator test-sim
+test: test-header test-fpu test-store test-lane-group test-verilator test-sim
 
 # FP units against SoftFloat vectors
 FPU_TB_F := dv/unit/fpu/sph_fpu_tb.f
@@ -106,6 +106,35 @@ $(addprefix test-store-,$(BUILDS)): test-store-%:
 	@echo "test: store path, $* build, simulator"
 	$(call SIM_UNIT_RUN,sph_store_tb,$(STORE_SEED),$(BUILD)/store_tb_$*/cache) $(DEFINE_$*) -f $(STORE_TB_F) \
 	  +seed=$(STORE_SEED)
+
+# Lane group against its own row model and SoftFloat vectors, both builds
+LG_TB_F := dv/unit/lane_group/sph_lane_group_tb.f
+LG_TESTS := dv/unit/lane_group/tests.txt
+LG_VECTORS := $(BUILD)/lane_group_tb/vectors
+VERILATOR_LG := $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint \
+	-Wno-style --top-module sph_lane_group_tb -CFLAGS -O0 -x-assign unique -x-initial unique
+
+$(LG_VECTORS)/fma.vec: dv/unit/lane_group/gen_vectors.py dv/unit/fpu/gen_vectors.py
+	$(PYTHON) dv/unit/lane_group/gen_vectors.py --out $(LG_VECTORS)
+
+test-lane-group: $(addprefix test-lane-group-,$(BUILDS))
+
+# Run both simulators even when the first one fails
+$(addprefix test-lane-group-,$(BUILDS)): test-lane-group-%: $(LG_VECTORS)/fma.vec
+	@mkdir -p $(BUILD)/lane_group_tb_$*/obj
+	@status=0; \
+	$(PYTHON) dv/run_tests.py --label lane-group-verilator-$* --list $(LG_TESTS) --known $(KNOWN) \
+	  --seeds $(SEEDS) --jobs $(JOBS) --log-dir $(BUILD)/lane_group_tb_$*/verilator \
+	  --summary $(BUILD)/results/lane-group-verilator-$*.txt \
+	  --build "$(VERILATOR_LG) $(DEFINE_$*) -Mdir $(BUILD)/lane_group_tb_$*/obj -o sim -f $(LG_TB_F)" \
+	  --run "$(BUILD)/lane_group_tb_$*/obj/sim +test={test} +seed={seed} +vectors=$(LG_VECTORS) \
+	    +verilator+rand+reset+2 +verilator+seed+{seed}" || status=1; \
+	$(PYTHON) dv/run_tests.py --label lane-group-sim-$* --list $(LG_TESTS) --known $(KNOWN) \
+	  --seeds $(SEEDS) --jobs $(JOBS) --log-dir $(BUILD)/lane_group_tb_$*/sim \
+	  --summary $(BUILD)/results/lane-group-sim-$*.txt --build "true" \
+	  --run "$(call SIM_UNIT_RANDOM_RUN,sph_lane_group_tb,{seed},$(BUILD)/lane_group_tb_$*/cache,sph_lane_group) \
+	    $(DEFINE_$*) -f $(LG_TB_F) +test={test} +seed={seed} +vectors=$(LG_VECTORS)" || status=1; \
+	exit $$status
 
 # Register header against the register table
 test-header:
