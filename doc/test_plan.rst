@@ -131,6 +131,84 @@ Directed tests
 The register header is checked against the register table of the
 interface guide by ``dv/tests/check_regs_header.py``.
 
+Lane group testbench
+--------------------
+
+The lane group has a testbench of its own in ``dv/unit/lane_group``, which
+``make test-lane-group`` runs on both builds, in the simulator and in
+Verilator, as part of ``make test``. It instantiates one ``sph_lane_group``
+with a random ``lg_id`` strap and drives its ports as the RS bank, the LSQ,
+the XLU and the CTU would. A row model written from the microarchitecture
+guide predicts every output. Integer results come from the model. FP results
+and flags come from SoftFloat vectors, which
+``dv/unit/lane_group/gen_vectors.py`` writes into
+``build/lane_group_tb/vectors`` at build time with the operand shapes of the
+FP unit vectors.
+
+Every micro-op is planned together with its sources. A source is either an
+older result of the same context or a new register, filled by cross-lane
+writes or by a load that delivers every half, often slowly, so that FP and
+integer steps chain on load rows that are still landing. A step is offered
+only when the rows it reads are ready, an offer is held or changed at random
+while the lane group refuses it, and every port has random idle cycles. Each
+micro-op is unmasked, randomly masked, cut by a tail, or active in one row
+only, so that its reported flags are those of that row. The simulator starts
+the lane group from a random state, and Verilator from random register
+values.
+
+The testbench checks the following:
+
+* Every written row, read back through the cross-lane read port after its row
+  event, and every known row once more at the end of the test.
+* ``lg_all_ready`` in every cycle, against the allocations and row events.
+* Exactly one row event for each written row, none for a compare, and none
+  for a flushed micro-op after the flush cycle.
+* One completion for each micro-op after its rows have landed, with the
+  accrued flags of its active elements.
+* Compare bits, transfer rows and cross-lane read data, field by field.
+* A completion, compare row or transfer row of an older epoch comes only
+  while ``lg_ctu_stale`` is raised for its context, and ``lg_ctu_stale``
+  falls within 300 cycles of the context's last flush.
+* Every ready and valid output is low in reset while junk is offered on every
+  input.
+
+A test fails on any mismatch, on a stall of 4,000 cycles, after 600,000
+cycles, and when it misses the case it is written for.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``lg_fp_fma``
+     - Every FMA vector: the eight multiply-add forms, ``vfadd``, ``vfsub``,
+       ``vfrsub`` and ``vfmul``, ``.vv`` and ``.vf``, FP32 and FP64, all five
+       rounding modes, with FP64 subnormal results, overflow, underflow,
+       signed zeros and NaN payloads
+   * - ``lg_fp_misc``
+     - Every FP misc vector: min/max, sign injection, classify, the six
+       converts and the FP compares, whose bits go to the XLU
+   * - ``lg_int``
+     - Integer ALU and multiplier operations, integer compares, ``vmerge``,
+       ``vmv.v.*`` and ``vid.v`` at SEW 32 and 64
+   * - ``lg_memory``
+     - Loads whose rows are partly delivered in one to three writes, with
+       SEW 32 words split between writes and the rest copied from the old
+       destination, store, index and mask transfer rows, and FP and integer
+       steps on load rows in progress
+   * - ``lg_flush``
+     - Contexts 0 and 1 run FMA micro-ops and context 0 is flushed at random.
+       Context 1's results must stay exact, and the test fails unless three
+       flushes land while context 1 has FMA rows in flight
+   * - ``lg_random``
+     - All of the above on every context with random flushes, then a reset
+       in the middle of traffic and an access on every port in the first
+       cycle after it
+
+The ports do not show whether a row written in the flush cycle itself
+was written before or after the flush, because the row event comes in the
+cycle of the write. The lane group checker asserts that rule.
+
 Isolation tests
 ---------------
 
