@@ -204,6 +204,11 @@ cycles, and when it misses the case it is written for.
      - All of the above on every context with random flushes, then a reset
        in the middle of traffic and an access on every port in the first
        cycle after it
+   * - ``lg_stress``
+     - The mix of ``lg_random`` with up to 40 micro-ops in flight, no idle
+       cycles, no withdrawn offers and cross-lane reads of random rows, then
+       integer micro-ops on older results only, which keep the arithmetic
+       path busy in nearly every cycle
 
 The ports do not show whether a row written in the flush cycle itself
 was written before or after the flush, because the row event comes in the

@@ -6,10 +6,8 @@ module sph_lane_group_tb;
 
   localparam int TimeoutCycles = 600_000;
   localparam int StallCycles = 4000;
-  localparam int FlushGrace = 0;
   localparam int QuarantineCycles = 4;
   localparam int StaleLimit = 300;
-  localparam int MaxLive = 20;
   localparam int MinFree = 24;
   localparam int MaxValues = 16;
   localparam int ProgressJobs = 250;
@@ -68,7 +66,7 @@ module sph_lane_group_tb;
     lg_row_data_t data;
   } read_t;
 
-  // Element and row helpers, kept out of line
+  // Row helpers, in a class so that the compiler keeps them out of line
   class Row;
     static function automatic logic [63:0] random_word();
       return {$urandom(), $urandom()};
@@ -210,11 +208,6 @@ module sph_lane_group_tb;
       return row;
     endfunction
 
-    static function automatic bit is_fma_op(op_e op);
-      return op inside {OpFadd, OpFsub, OpFrsub, OpFmul, OpFmacc, OpFnmacc, OpFmsac, OpFnmsac,
-                        OpFmadd, OpFnmadd, OpFmsub, OpFnmsub};
-    endfunction
-
     static function automatic bit accumulates(op_e op);
       return op inside {OpFmacc, OpFnmacc, OpFmsac, OpFnmsac, OpFmadd, OpFnmadd, OpFmsub, OpFnmsub,
                         OpMacc, OpNmsac, OpMadd, OpNmsub};
@@ -242,6 +235,7 @@ module sph_lane_group_tb;
     endfunction
   endclass
 
+  // One micro-op's slice in this lane group, or a fill of one register
   class Job;
     int id;
     job_kind_e kind;
@@ -348,7 +342,6 @@ module sph_lane_group_tb;
   int cycle;
   int errors;
   int reports;
-  int checks;
   int next_id;
   int jobs_planned;
   int jobs_done;
@@ -372,8 +365,7 @@ module sph_lane_group_tb;
   bit sb[NumPregs][RowsPerReg];
   bit sb_known[NumPregs][RowsPerReg];
   int writer[NumPregs][RowsPerReg];
-  int planner[NumPregs];
-  int killed_at[NumPregs][RowsPerReg];
+  int producer[NumPregs];
   int free_regs[$];
   int values[NumCtx][$];
 
@@ -382,7 +374,6 @@ module sph_lane_group_tb;
   rob_idx_t next_rob[NumCtx];
   int rob_busy[NumCtx][RobEntries];
   int last_flush[NumCtx];
-  int stale_since[NumCtx];
   bit ctx_enabled[NumCtx];
 
   // Jobs
@@ -404,6 +395,8 @@ module sph_lane_group_tb;
   read_t read_offer;
 
   // Test knobs
+  int max_live;
+  int background_reads;
   int idle_percent;
   int hold_percent;
   int mask_percent;
@@ -424,6 +417,8 @@ module sph_lane_group_tb;
   int elements_checked;
   int cmp_checked;
   int xfers_checked;
+  int op_offers;
+  int op_refusals;
 
   function automatic void error(string text);
     errors++;
@@ -519,7 +514,6 @@ module sph_lane_group_tb;
     owner[preg] = ctx;
     for (int r = 0; r < RowsPerReg; r++) begin
       writer[preg][r] = -1;
-      killed_at[preg][r] = -1000;
     end
     return preg;
   endfunction
@@ -626,7 +620,7 @@ module sph_lane_group_tb;
       for (int r = 0; r < RowsPerReg; r++) add_load_writes(job, r, AllHalves, content[r]);
     end
     job.vd = preg_t'(preg);
-    planner[preg] = job.id;
+    producer[preg] = job.id;
     for (int r = 0; r < RowsPerReg; r++) job.result[r] = content[r];
     use_reg(job, preg);
     pending.push_back(job);
@@ -669,9 +663,9 @@ module sph_lane_group_tb;
   endfunction
 
   // Pick an existing value of a context, or make a new one
-  function automatic int source_reg(int ctx, bit fresh_only);
+  function automatic int source_reg(int ctx, int reuse);
     lg_row_data_t content[RowsPerReg];
-    if (!fresh_only && values[ctx].size() > 2 && $urandom_range(1)) begin
+    if (values[ctx].size() > 2 && $urandom_range(99) < reuse) begin
       return values[ctx][$urandom_range(values[ctx].size()-1)];
     end
     foreach (content[r]) content[r] = Row::edge_row();
@@ -794,7 +788,7 @@ module sph_lane_group_tb;
     if (job.kind inside {JobArith, JobLoad}) begin
       preg = take_reg(int'(job.ctx));
       job.vd = preg_t'(preg);
-      planner[preg] = job.id;
+      producer[preg] = job.id;
       for (int r = 0; r < RowsPerReg; r++) planned[preg][r] = job.result[r];
       use_reg(job, preg);
       remember_value(int'(job.ctx), preg);
@@ -807,7 +801,7 @@ module sph_lane_group_tb;
   endfunction
 
   // Integer ALU and multiplier job
-  function automatic bit plan_int(int ctx);
+  function automatic bit plan_int(int ctx, int reuse = 50);
     op_e ops[$] = '{
         OpAdd,
         OpSub,
@@ -867,13 +861,13 @@ module sph_lane_group_tb;
     elements = job.sew64 ? ElemsPerRow64 : ElemsPerRow32;
 
     // Sources, old or new
-    preg = source_reg(ctx, 1'b0);
+    preg = source_reg(ctx, reuse);
     job.vs1 = preg_t'(preg);
     use_reg(job, preg);
-    preg = source_reg(ctx, 1'b0);
+    preg = source_reg(ctx, reuse);
     job.vs2 = preg_t'(preg);
     use_reg(job, preg);
-    preg = source_reg(ctx, 1'b0);
+    preg = source_reg(ctx, reuse);
     job.vs3 = preg_t'(preg);
     use_reg(job, preg);
 
@@ -918,7 +912,7 @@ module sph_lane_group_tb;
     job.fu = FuLoad;
     job.sew64 = 1'($urandom_range(1));
     job.pace = $urandom_range(1) ? 100 : 25;
-    preg = source_reg(ctx, 1'b0);
+    preg = source_reg(ctx, 50);
     job.vs3 = preg_t'(preg);
     use_reg(job, preg);
     choose_active(job);
@@ -1166,6 +1160,7 @@ module sph_lane_group_tb;
   endtask
 
   task automatic drive_xlu_read();
+    if (read_queue.size() < 2 && $urandom_range(99) < background_reads) queue_known_read();
     if (!read_offered) begin
       if (read_queue.size() == 0 || $urandom_range(99) < idle_percent) return;
       read_offer   = read_queue.pop_front();
@@ -1264,6 +1259,8 @@ module sph_lane_group_tb;
   endtask
 
   task automatic take_handshakes();
+    if (op_step.valid) op_offers++;
+    if (op_step.valid && !op_ready) op_refusals++;
     if (op_step.valid && op_ready) take_step(op_job);
     if (load_step.valid && load_ready) take_step(load_job);
     if (xfer_step.valid && xfer_ready) take_step(xfer_job);
@@ -1300,16 +1297,11 @@ module sph_lane_group_tb;
         JobArith, JobLoad, JobXluInit: begin
           writer[job.vd][row] = job.id;
           if (job.kind == JobArith) begin
-            if ((job.rd_vs1 && writer_live(
-                    job.vs1
-                )) || (job.rd_vs2 && writer_live(
-                    job.vs2
-                )) || (needs_vs3(
-                    job, row
-                ) && writer_live(
-                    job.vs3
-                )))
-              chained_steps++;
+            bit chained;
+            chained = job.rd_vs1 && load_in_progress(job.vs1);
+            chained |= job.rd_vs2 && load_in_progress(job.vs2);
+            chained |= needs_vs3(job, row) && load_in_progress(job.vs3);
+            if (chained) chained_steps++;
           end
         end
         JobXfer: begin
@@ -1330,12 +1322,12 @@ module sph_lane_group_tb;
     job = null;
   endtask
 
-  // A register still being written by a load or another step
-  function automatic bit writer_live(int preg);
-    for (int r = 0; r < RowsPerReg; r++) if (!row_ready(preg, r)) return 1'b1;
-    foreach (live[i])
-    if (live[i].vd == preg && live[i].kind == JobLoad && !job_complete(live[i])) return 1'b1;
-    return 1'b0;
+  // A register whose load has rows still to land
+  function automatic bit load_in_progress(int preg);
+    Job job;
+    if (!by_id.exists(producer[preg])) return 1'b0;
+    job = by_id[producer[preg]];
+    return job.kind == JobLoad && !job.dead && job.landed < RowsPerReg;
   endfunction
 
   task automatic take_event(int preg, int row);
@@ -1343,7 +1335,6 @@ module sph_lane_group_tb;
     last_progress = cycle;
     if (trace) $display("[lg %0d] trace: row event p%0d row %0d", cycle, preg, row);
     if (writer[preg][row] < 0) begin
-      if (cycle - killed_at[preg][row] <= FlushGrace) return;
       error($sformatf("row event for p%0d row %0d with no write outstanding", preg, row));
       return;
     end
@@ -1403,7 +1394,6 @@ module sph_lane_group_tb;
       return;
     end
     job.done_seen = 1'b1;
-    checks++;
     if (job.kind == JobArith && job.landed < RowsPerReg) begin
       error($sformatf("%s: completion before its rows landed (%0d of 4)", job.what, job.landed));
     end
@@ -1554,8 +1544,8 @@ module sph_lane_group_tb;
   // Name the job that wrote a register, for failure reports
   function automatic string writer_of(int preg);
     Job job;
-    if (!by_id.exists(planner[preg])) return "";
-    job = by_id[planner[preg]];
+    if (!by_id.exists(producer[preg])) return "";
+    job = by_id[producer[preg]];
     return {"\n    written by ", job.what, operands_of(job)};
   endfunction
 
@@ -1588,17 +1578,12 @@ module sph_lane_group_tb;
     return text;
   endfunction
 
+  // A context is stale only for a while after its own flush
   task automatic check_stale();
     for (int c = 0; c < NumCtx; c++) begin
-      if (!stale[c]) begin
-        stale_since[c] = -1;
-        continue;
-      end
-      if (stale_since[c] < 0) stale_since[c] = cycle;
-      if (cycle - last_flush[c] > StaleLimit) begin
+      if (stale[c] && cycle - last_flush[c] > StaleLimit) begin
         error($sformatf("context %0d stale without a flush in the last %0d cycles", c, StaleLimit));
-        stale_since[c] = cycle;
-        last_flush[c]  = cycle;
+        last_flush[c] = cycle;
       end
     end
   endtask
@@ -1648,10 +1633,7 @@ module sph_lane_group_tb;
       owner[preg] = Doomed;
       doomed_at[preg] = cycle;
       for (int r = 0; r < RowsPerReg; r++) begin
-        if (writer[preg][r] == job.id) begin
-          writer[preg][r] = -1;
-          killed_at[preg][r] = cycle;
-        end
+        if (writer[preg][r] == job.id) writer[preg][r] = -1;
         vrf_known[preg][r] = 1'b0;
         sb_known[preg][r]  = 1'b0;
       end
@@ -1730,8 +1712,7 @@ module sph_lane_group_tb;
       epoch_model[c] = '0;
       next_rob[c] = rob_idx_t'($urandom());
       for (int i = 0; i < RobEntries; i++) rob_busy[c][i] = 0;
-      last_flush[c]  = -100_000;
-      stale_since[c] = -1;
+      last_flush[c] = -100_000;
     end
     for (int p = 0; p < NumPregs; p++) begin
       owner[p] = Free;
@@ -1741,7 +1722,6 @@ module sph_lane_group_tb;
         sb_known[p][r] = 1'b0;
         sb[p][r] = 1'b0;
         writer[p][r] = -1;
-        killed_at[p][r] = -1000;
       end
     end
     for (int p = NumPregs - 1; p >= 0; p--) free_regs.push_back(p);
@@ -1801,8 +1781,9 @@ module sph_lane_group_tb;
     if (ctx < 0) return;
     pick = $urandom_range(99);
     case (mix)
-      "fp":  void'(plan_fp(ctx, $urandom_range(2) == 0));
+      "fp": void'(plan_fp(ctx, $urandom_range(2) == 0));
       "int": void'(plan_int(ctx));
+      "dense": void'(plan_int(ctx, 95));
       "memory": begin
         if (pick < 35) void'(plan_load(ctx));
         else if (pick < 60) void'(plan_xfer(ctx));
@@ -1834,6 +1815,8 @@ module sph_lane_group_tb;
     $display(
         "[lg] %s: %0d transfer rows, %0d chained steps, %0d partial load rows, %0d split words",
         test_name, xfers_checked, chained_steps, partial_loads, split_words);
+    $display("[lg] %s: %0d cycles, %0d arithmetic offers, %0d refused", test_name, cycle,
+             op_offers, op_refusals);
     $display("[lg] %s: %0d flushes, %0d beside another context's rows, %0d stale reports",
              test_name, flushes, flushes_beside_other, stale_reports);
   endfunction
@@ -1841,6 +1824,18 @@ module sph_lane_group_tb;
   // Demand that a test reached what it is for
   function automatic void require(bit condition, string what);
     if (!condition) error({"not covered: ", what});
+  endfunction
+
+  // Queue a read of a random row that holds a known value
+  function automatic void queue_known_read();
+    int preg;
+    int row;
+    preg = $urandom_range(NumPregs - 1);
+    row  = $urandom_range(RowsPerReg - 1);
+    if (!vrf_known[preg][row] || owner[preg] < 0 || writer[preg][row] >= 0 || !row_ready(preg, row))
+      return;
+    read_queue.push_back('{preg: preg_t'(preg), row: row_t'(row), check: 1'b1, data: '0});
+    users[preg]++;
   endfunction
 
   // Queue a read of every known row
@@ -1923,7 +1918,7 @@ module sph_lane_group_tb;
       end
       StageRun: begin
         if (stages[0].mix == "fp" && vectors_left() == 0) stages[0].count = stage_planned;
-        if (stage_planned < stages[0].count && live.size() + pending.size() < MaxLive &&
+        if (stage_planned < stages[0].count && live.size() + pending.size() < max_live &&
             pending.size() < 6) begin
           int before_plan;
           before_plan = jobs_planned;
@@ -1937,7 +1932,7 @@ module sph_lane_group_tb;
         end
       end
       StageTraffic: begin
-        if (live.size() + pending.size() < MaxLive && pending.size() < 6) plan_one(stages[0].mix);
+        if (live.size() + pending.size() < max_live && pending.size() < 6) plan_one(stages[0].mix);
         maybe_flush();
         if (stages[0].count-- > 0) begin
           more = 1'b1;
@@ -1972,10 +1967,12 @@ module sph_lane_group_tb;
              NumCtx, LanesPerLg, NumPregs);
 
     // Knobs of every test
-    idle_percent   = 15;
-    hold_percent   = 85;
-    mask_percent   = 45;
-    flush_percent  = 0;
+    max_live = 20;
+    background_reads = 0;
+    idle_percent = 15;
+    hold_percent = 85;
+    mask_percent = 45;
+    flush_percent = 0;
     flush_ctx_mask = '1;
     for (int c = 0; c < NumCtx; c++) ctx_enabled[c] = 1'b1;
     cycle = 0;
@@ -2001,6 +1998,17 @@ module sph_lane_group_tb;
       "lg_memory": begin
         load_vectors({directory, "/fma.vec"});
         add_stage(StageRun, "memory", 900);
+      end
+      "lg_stress": begin
+        load_vectors({directory, "/fma.vec"});
+        load_vectors({directory, "/fmisc.vec"});
+        max_live = 40;
+        background_reads = 30;
+        idle_percent = 0;
+        hold_percent = 100;
+        flush_percent = 4;
+        add_stage(StageRun, "mixed", 1500);
+        add_stage(StageRun, "dense", 1500);
       end
       "lg_flush": begin
         load_vectors({directory, "/fma.vec"});
@@ -2044,9 +2052,12 @@ module sph_lane_group_tb;
 
     // Coverage each test is for
     case (test_name)
-      "lg_fp_fma", "lg_fp_misc": require(vectors_left() == 0, "every vector");
+      "lg_fp_fma", "lg_fp_misc": begin
+        require(vectors_left() == 0, "every vector");
+        require(chained_steps > 0, "an FP step on a row of a load in progress");
+      end
       "lg_memory": begin
-        require(chained_steps > 0, "a step chained on a row of a load in progress");
+        require(chained_steps > 0, "an arithmetic step on a row of a load in progress");
         require(split_words > 0, "a load write of one half of a word");
         require(partial_loads > 0, "a load row with halves copied from the old destination");
         require(xfers_checked > 0, "a transfer row");
