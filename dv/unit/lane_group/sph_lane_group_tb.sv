@@ -1106,20 +1106,18 @@ module sph_lane_group_tb;
     drive_xlu_read();
   endtask
 
+  // Offer one write of a load, keeping a refused one most of the time
   task automatic drive_lsq_write();
     Job candidates[$];
-    if (lsq_job != null && !lsq_job.dead && $urandom_range(99) < hold_percent) begin
-      // Keep the offer
-    end else begin
+    bit keep;
+    keep = lsq_job != null && !lsq_job.dead && $urandom_range(99) < hold_percent;
+    if (!keep) begin
       lsq_job = null;
       if ($urandom_range(99) >= idle_percent) begin
         foreach (live[i]) begin
-          if (live[i].kind == JobLoad && !live[i].dead && live[i].dispatched &&
-              cycle >= live[i].earliest && live[i].writes.size() > 0 &&
-              $urandom_range(
-                  99
-              ) < live[i].pace)
-            candidates.push_back(live[i]);
+          if (live[i].kind != JobLoad || live[i].dead || !live[i].dispatched) continue;
+          if (cycle < live[i].earliest || live[i].writes.size() == 0) continue;
+          if ($urandom_range(99) < live[i].pace) candidates.push_back(live[i]);
         end
         if (candidates.size() > 0) begin
           lsq_job   = candidates[$urandom_range(candidates.size()-1)];
