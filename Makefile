@@ -111,6 +111,9 @@ $(addprefix test-store-,$(BUILDS)): test-store-%:
 LG_TB_F := dv/unit/lane_group/sph_lane_group_tb.f
 LG_TESTS := dv/unit/lane_group/tests.txt
 LG_VECTORS := $(BUILD)/lane_group_tb/vectors
+
+# Compile the testbench without optimization. Its C++ takes minutes at -O1 and each test runs in
+# seconds either way.
 VERILATOR_LG := $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint \
 	-Wno-style --top-module sph_lane_group_tb -CFLAGS -O0 -x-assign unique -x-initial unique
 
