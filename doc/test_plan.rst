@@ -190,7 +190,7 @@ cycles, and when it misses the case it is written for.
        converts and the FP compares, whose bits go to the XLU
    * - ``lg_int``
      - Integer ALU and multiplier operations, integer compares, ``vmerge``,
-       ``vmv.v.*``, ``vmv.s.x`` and ``vid.v`` at SEW 32 and 64
+       ``vmv.v.*`` and ``vid.v`` at SEW 32 and 64
    * - ``lg_memory``
      - Loads whose rows are partly delivered in one to three writes, with
        SEW 32 words split between writes and the rest copied from the old

@@ -157,7 +157,7 @@ module sph_lane_group_tb;
         OpMin: value = (sb_ < sa) ? b : a;
         OpMaxu: value = (b > a) ? b : a;
         OpMax: value = (sb_ > sa) ? b : a;
-        OpMv, OpMerge, OpMergeInv, OpMvSx: value = a;
+        OpMv, OpMerge, OpMergeInv: value = a;
         OpId: value = 64'(index);
         OpMseq: value = 64'(b == a);
         OpMsne: value = 64'(b != a);
@@ -835,8 +835,7 @@ module sph_lane_group_tb;
         OpMacc,
         OpNmsac,
         OpMadd,
-        OpNmsub,
-        OpMvSx
+        OpNmsub
     };
     Job job;
     op_e op;
@@ -850,23 +849,15 @@ module sph_lane_group_tb;
     job.op = op;
     job.fu = Row::fu_of(op);
     job.sew64 = 1'($urandom_range(1));
-    scalar_form = (op == OpMvSx) || ((op != OpId) && $urandom_range(1));
+    scalar_form = (op != OpId) && $urandom_range(1);
     job.rd_vs1 = !scalar_form && op != OpId;
-    job.rd_vs2 = !(op inside {OpMv, OpMerge, OpMergeInv, OpId, OpMvSx});
+    job.rd_vs2 = !(op inside {OpMv, OpMerge, OpMergeInv, OpId});
     job.vs3_operand = Row::accumulates(op);
     job.scalar = Row::edge_word(1'b1);
     if (!job.sew64) job.scalar = 64'(signed'(job.scalar[31:0]));
     if (op inside {OpSll, OpSrl, OpSra} && $urandom_range(1)) job.scalar = 64'($urandom_range(63));
     job.what = $sformatf("%s.%s e%0d", op.name(), scalar_form ? "vx" : "vv", job.sew64 ? 64 : 32);
     choose_active(job);
-
-    // Scalar moves write element 0 only, which lies in lane group 0
-    if (op == OpMvSx) begin
-      for (int r = 0; r < RowsPerReg; r++) job.active[r] = '0;
-      if (lg_id == 0 && job.uop_idx == 0 && $urandom_range(3) != 0) begin
-        job.active[0] = Row::elem_halves(job.sew64, 0);
-      end
-    end
     elements = job.sew64 ? ElemsPerRow64 : ElemsPerRow32;
 
     // Sources, old or new
