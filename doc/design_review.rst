@@ -129,7 +129,10 @@ First review
        active elements land. Splitting each bank into two 32-bit macros was
        not taken, because it doubles the macro count for a case the
        throughput loop never hits.
-     - Not covered yet.
+     - ``lg_memory`` and ``lg_random`` of the lane group testbench
+       (``make test-lane-group``): SEW 32 words split between load writes
+       cycles apart, and partly delivered rows copied from the old
+       destination. ``gather_forms`` runs SEW 32 gathers at the top level.
    * - 13
      - Two compare-exchange layers per sorter stage take about 2.8 ns at the
        slow corner.
