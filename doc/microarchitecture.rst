@@ -351,7 +351,15 @@ vs1 is vd, the first moves vs1 and the second (``OpMergeInv``) moves vs2
 where the mask bit is clear, because the XLU sends it the inverted mask
 bits. Either way no micro-op reads a source after vd has been renamed, and
 the commit of the second frees the register of the first. Both micro-ops
-count their body in the element-operation counter.
+count their body in the element-operation counter. In both micro-ops the
+register that is moved travels in the micro-op's ``vs1`` field, whichever
+architectural source it is, and ``vfmerge.vfm`` is the same pair with the FP
+scalar.
+
+``vmv.s.x`` and ``vfmv.s.f`` reach the lanes as an unmasked ``OpMv`` of the
+scalar with vl 1, so only element 0 is written and the rest of vd is tail.
+Decode never produces the op codes ``OpMvSx``, ``OpFmerge`` and ``OpFmvSf``,
+and a lane group that receives one of them writes nothing defined.
 
 Rename arbitration
 ------------------
