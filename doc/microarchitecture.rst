@@ -359,7 +359,7 @@ scalar.
 ``vmv.s.x`` and ``vfmv.s.f`` reach the lanes as an unmasked ``OpMv`` of the
 scalar with vl 1, so only element 0 is written and the rest of vd is tail.
 Decode never produces the op codes ``OpMvSx``, ``OpFmerge`` and ``OpFmvSf``,
-and a lane group that receives one of them writes nothing defined.
+and the lane group's result for them is not specified.
 
 Rename arbitration
 ------------------
