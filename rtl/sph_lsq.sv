@@ -169,6 +169,10 @@ module sph_lsq
   moq_idx_t [NumCtx-1:0] sdb_look_moq;
   uop_idx_t [NumCtx-1:0] sdb_look_uop;
   logic [NumCtx-1:0] sdb_look_ready;
+  logic [NumCtx-1:0] st_fault;
+  moq_idx_t st_fault_moq;
+  vl_t st_fault_elem;
+  logic st_fault_mis;
   logic [NumCtx-1:0] st_head_valid;
   st_slot_t [NumCtx-1:0] st_head;
   logic [NumCtx-1:0] st_take;
@@ -262,6 +266,10 @@ module sph_lsq
         .idx_fault_moq_i (idx_fault_moq),
         .idx_fault_elem_i(idx_fault_elem),
         .idx_fault_mis_i (idx_fault_mis),
+        .st_fault_i      (st_fault[c]),
+        .st_fault_moq_i  (st_fault_moq),
+        .st_fault_elem_i (st_fault_elem),
+        .st_fault_mis_i  (st_fault_mis),
         .look_moq_i      (ctx_look_moq[c]),
         .look_uop_i      (ctx_look_uop[c]),
         .look_info_o     (ctx_look_info[c]),
@@ -538,6 +546,7 @@ module sph_lsq
       .flush_i     (ctu_all_flush_i),
       .epoch_i     (ctu_all_epoch_i),
       .commit_i    (ctu_all_commit_i),
+      .desc_i      (moq_desc),
       .disp_valid_i(issue_lsq_valid_i),
       .disp_uop_i  (issue_all_uop_i),
       .credit_o    (lsq_issue_sdb_credit_o),
@@ -548,6 +557,10 @@ module sph_lsq
       .look_moq_i  (sdb_look_moq),
       .look_uop_i  (sdb_look_uop),
       .look_ready_o(sdb_look_ready),
+      .fault_o     (st_fault),
+      .fault_moq_o (st_fault_moq),
+      .fault_elem_o(st_fault_elem),
+      .fault_mis_o (st_fault_mis),
       .head_valid_o(st_head_valid),
       .head_o      (st_head),
       .take_i      (st_take),

@@ -103,6 +103,7 @@ module sph_lsq_agen
   mem_desc_t desc;
   logic is_load;
   logic is_indexed;
+  logic is_walked;
   int shift;
   int elem_log;
   logic emit;
@@ -113,6 +114,9 @@ module sph_lsq_agen
   assign desc = ent_desc_i[idx];
   assign is_load = !desc.store && (desc.mode != MemFence);
   assign is_indexed = (desc.mode == MemIdxOrd) || (desc.mode == MemIdxUnord);
+
+  // Walk strided stores for their window check alone, before they commit
+  assign is_walked = is_load || (desc.store && (desc.mode == MemStrided));
   assign shift = desc.eew64 ? 3 : 2;
   assign elem_log = RegLog - shift;
   assign body_hi = (ent_wf_i[idx] < desc.vl) ? ent_wf_i[idx] : desc.vl;
@@ -179,8 +183,8 @@ module sph_lsq_agen
   end
 
   assign s_in_pipe = PipeCntW'(s1_valid_q) + PipeCntW'(s2_valid_q && s2_any_q);
-  assign s1_room = ((SortCntW + 1)'(held_i) + (SortCntW + 1)'(s_in_pipe))
-      < (SortCntW + 1)'(SortBufDepth);
+  assign s1_room = desc.store || (((SortCntW + 1)'(held_i) + (SortCntW + 1)'(s_in_pipe))
+      < (SortCntW + 1)'(SortBufDepth));
   assign s_more = (elem_q < desc.vl) && !cut_q;
   assign s_advance = !s2_valid_q || !s2_any_q || grp_ready_i;
   assign s_issue = (state_q == AgStride) && s_more && s1_room && s_advance && s_mask_ok && !flush_i;
@@ -300,7 +304,7 @@ module sph_lsq_agen
     end else if (s_advance) begin
       s1_valid_q <= s_issue;
       if (s_issue) s1_q <= s1_d;
-      s2_valid_q <= s1_valid_q;
+      s2_valid_q <= s1_valid_q && !desc.store;
       if (s1_valid_q) begin
         s2_any_q   <= s2_any_d;
         s2_uop_q   <= s1_q.uop;
@@ -332,7 +336,7 @@ module sph_lsq_agen
       unique case (state_q)
         AgIdle: begin
           if (ptr_q != tail_i && ent_ready_i[idx]) begin
-            if (!is_load) begin
+            if (!is_walked) begin
               ptr_q <= ptr_q + 1'b1;
             end else if (!ent_blocked_i[idx] || (desc.mode != MemUnit)) begin
               logic [AddrW:0] last;

@@ -57,6 +57,10 @@ module sph_lsq_moq
     input  moq_idx_t                                    idx_fault_moq_i,
     input  vl_t                                         idx_fault_elem_i,
     input  logic                                        idx_fault_mis_i,
+    input  logic                                        st_fault_i,
+    input  moq_idx_t                                    st_fault_moq_i,
+    input  vl_t                                         st_fault_elem_i,
+    input  logic                                        st_fault_mis_i,
 
     // Return crossbar
     input  moq_idx_t      [NumPorts-1:0] look_moq_i,
@@ -357,7 +361,8 @@ module sph_lsq_moq
       wk_cause = wf_mis_q[wk_idx] ? CauseLoadMisaligned : CauseLoadAccess;
     end
     if (wk_desc.store) begin
-      wk_uop_ready = sdb_look_ready_i;
+      // A strided store has its window checked by address generation
+      wk_uop_ready = sdb_look_ready_i && ((wk_desc.mode != MemStrided) || wk_agen_past);
     end else begin
       wk_uop_ready = disp_q[wk_idx][wk_uop_q] && wk_agen_past && (cnt_q[wk_idx][wk_uop_q] == '0);
     end
@@ -506,6 +511,11 @@ module sph_lsq_moq
       if (idx_fault_i && idx_fault_elem_i < wf_q[idx_fault_moq_i]) begin
         wf_q[idx_fault_moq_i] <= idx_fault_elem_i;
         wf_mis_q[idx_fault_moq_i] <= idx_fault_mis_i;
+      end
+
+      if (st_fault_i && st_fault_elem_i < wf_q[st_fault_moq_i]) begin
+        wf_q[st_fault_moq_i] <= st_fault_elem_i;
+        wf_mis_q[st_fault_moq_i] <= st_fault_mis_i;
       end
 
       // Record dispatch

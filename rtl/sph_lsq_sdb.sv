@@ -8,10 +8,11 @@ module sph_lsq_sdb
     input logic clk_i,
     input logic rst_ni,
 
-    input ctx_cfg_t [NumCtx-1:0] cfg_i,
-    input flush_t                flush_i,
-    input epoch_t   [NumCtx-1:0] epoch_i,
-    input commit_t  [NumCtx-1:0] commit_i,
+    input ctx_cfg_t  [NumCtx-1:0]                 cfg_i,
+    input flush_t                                 flush_i,
+    input epoch_t    [NumCtx-1:0]                 epoch_i,
+    input commit_t   [NumCtx-1:0]                 commit_i,
+    input mem_desc_t [NumCtx-1:0][MoqEntries-1:0] desc_i,
 
     // Dispatch and credits
     input  logic                   disp_valid_i,
@@ -28,6 +29,12 @@ module sph_lsq_sdb
     input  moq_idx_t [NumCtx-1:0] look_moq_i,
     input  uop_idx_t [NumCtx-1:0] look_uop_i,
     output logic     [NumCtx-1:0] look_ready_o,
+
+    // Window faults of indexed stores
+    output logic     [NumCtx-1:0] fault_o,
+    output moq_idx_t              fault_moq_o,
+    output vl_t                   fault_elem_o,
+    output logic                  fault_mis_o,
 
     // Committed micro-ops, one queue per context
     output logic     [NumCtx-1:0] head_valid_o,
@@ -66,6 +73,7 @@ module sph_lsq_sdb
   logic [S-1:0] masked_q;
   logic [S-1:0] mask_got_q;
   uop_mask_t [S-1:0] mask_q;
+  logic [S-1:0] checked_q;
 
   // Commit order queues
   sdb_idx_t [NumCtx-1:0][S-1:0] cq_q;
@@ -168,6 +176,52 @@ module sph_lsq_sdb
     end
   end
 
+  // Hand indexed stores to the window check once their index rows and mask are in
+  logic [S-1:0] check_want;
+  always_comb begin
+    for (int s = 0; s < S; s++) begin
+      logic idx_in;
+      idx_in = 1'b1;
+      for (int g = 0; g < NumLg; g++) begin
+        if (idx_cnt_q[s][g] != idx_need_q[s]) idx_in = 1'b0;
+      end
+      check_want[s] = valid_q[s] && indexed_q[s] && !committed_q[s] && !checked_q[s] && idx_in
+          && (!masked_q[s] || mask_got_q[s]) && (epoch_q[s] == epoch_i[ctx_q[s]]);
+    end
+  end
+
+  logic chk_rd_req;
+  sdb_idx_t chk_rd_slot;
+  row_t chk_rd_row;
+  logic chk_done;
+  sdb_idx_t chk_done_slot;
+
+  sph_lsq_stchk u_stchk (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_i       (cfg_i),
+      .flush_i     (flush_i),
+      .desc_i      (desc_i),
+      .want_i      (check_want),
+      .ctx_i       (ctx_q),
+      .moq_i       (moq_q),
+      .uop_i       (uop_q),
+      .idx_slot_i  (idx_slot_q),
+      .idx_rows_i  (idx_need_q),
+      .masked_i    (masked_q),
+      .mask_i      (mask_q),
+      .rd_req_o    (chk_rd_req),
+      .rd_slot_o   (chk_rd_slot),
+      .rd_row_o    (chk_rd_row),
+      .rd_data_i   (rd_data_o),
+      .done_o      (chk_done),
+      .done_slot_o (chk_done_slot),
+      .fault_o     (fault_o),
+      .fault_moq_o (fault_moq_o),
+      .fault_elem_o(fault_elem_o),
+      .fault_mis_o (fault_mis_o)
+  );
+
   // Answer the walkers
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
@@ -180,7 +234,7 @@ module sph_lsq_sdb
         end
         if (valid_q[s] && !is_index_q[s] && (ctx_q[s] == ctx_t'(c)) && (epoch_q[s] == epoch_i[c])
             && (moq_q[s] == look_moq_i[c]) && (uop_q[s] == look_uop_i[c]) && (&rows_q[s])
-            && idx_done && (!masked_q[s] || mask_got_q[s])) begin
+            && idx_done && (!masked_q[s] || mask_got_q[s]) && checked_q[s]) begin
           look_ready_o[c] = 1'b1;
         end
       end
@@ -239,6 +293,7 @@ module sph_lsq_sdb
       masked_q <= '0;
       mask_got_q <= '0;
       mask_q <= '0;
+      checked_q <= '0;
     end else begin
       for (int s = 0; s < S; s++) begin
         for (int g = 0; g < NumLg; g++) begin
@@ -257,6 +312,7 @@ module sph_lsq_sdb
         end
         if (free_vec[s]) valid_q[s] <= 1'b0;
       end
+      if (chk_done) checked_q[chk_done_slot] <= 1'b1;
 
       if (take) begin
         for (int k = 0; k < 3; k++) begin
@@ -274,6 +330,7 @@ module sph_lsq_sdb
             idx_cnt_q[take_slot[k]] <= '0;
             masked_q[take_slot[k]] <= (k == 0) && disp_uop_i.masked;
             mask_got_q[take_slot[k]] <= 1'b0;
+            checked_q[take_slot[k]] <= !((k == 0) && disp_uop_i.idx_valid);
           end
         end
         idx_slot_q[take_slot[0]] <= {take_slot[2], take_slot[1]};
@@ -302,6 +359,7 @@ module sph_lsq_sdb
   end
 
   // Grant one row read a cycle, round robin over the drains
+  // The window check reads first, because the commit of its store waits for it.
   logic [CtxIdxW-1:0] rd_last_q;
   logic rd_any;
   ctx_t rd_sel;
@@ -312,7 +370,7 @@ module sph_lsq_sdb
     for (int k = 1; k <= NumCtx; k++) begin
       logic [CtxIdxW-1:0] c;
       c = rd_last_q + CtxIdxW'(k);
-      if (!rd_any && rd_req_i[c]) begin
+      if (!rd_any && rd_req_i[c] && !chk_rd_req) begin
         rd_any = 1'b1;
         rd_sel = ctx_t'(c);
         rd_gnt_o[c] = 1'b1;
@@ -351,8 +409,8 @@ module sph_lsq_sdb
         .Width(LgRowW)
     ) u_ram (
         .clk_i    (clk_i),
-        .rd_en_i  (rd_any),
-        .rd_addr_i({rd_slot_i[rd_sel], rd_row_i[rd_sel]}),
+        .rd_en_i  (rd_any || chk_rd_req),
+        .rd_addr_i(chk_rd_req ? {chk_rd_slot, chk_rd_row} : {rd_slot_i[rd_sel], rd_row_i[rd_sel]}),
         .rd_data_o(rd_data_o[g]),
         .wr_en_i  (wr_en),
         .wr_addr_i({wr_slot, wr_row}),

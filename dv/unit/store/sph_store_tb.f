@@ -6,6 +6,7 @@ rtl/sph_ram_1r1w.sv
 rtl/models/fakeregfile_128x64.sv
 rtl/sph_isc_layer.sv
 rtl/sph_isc.sv
+rtl/sph_lsq_stchk.sv
 rtl/sph_lsq_sdb.sv
 rtl/sph_lsq_drain.sv
 rtl/sph_lsq_wrport.sv

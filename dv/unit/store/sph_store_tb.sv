@@ -42,6 +42,11 @@ module sph_store_tb;
   moq_idx_t [NumCtx-1:0] look_moq;
   uop_idx_t [NumCtx-1:0] look_uop;
   logic [NumCtx-1:0] look_ready;
+  mem_desc_t [NumCtx-1:0][MoqEntries-1:0] mem_descs;
+  logic [NumCtx-1:0] win_fault;
+  moq_idx_t win_fault_moq;
+  vl_t win_fault_elem;
+  logic win_fault_mis;
   logic [NumCtx-1:0] head_valid;
   st_slot_t [NumCtx-1:0] head;
   logic [NumCtx-1:0] take;
@@ -101,6 +106,7 @@ module sph_store_tb;
       .flush_i     (flush),
       .epoch_i     (epoch),
       .commit_i    (commit),
+      .desc_i      (mem_descs),
       .disp_valid_i(disp_valid),
       .disp_uop_i  (disp_uop),
       .credit_o    (credit),
@@ -111,6 +117,10 @@ module sph_store_tb;
       .look_moq_i  (look_moq),
       .look_uop_i  (look_uop),
       .look_ready_o(look_ready),
+      .fault_o     (win_fault),
+      .fault_moq_o (win_fault_moq),
+      .fault_elem_o(win_fault_elem),
+      .fault_mis_o (win_fault_mis),
       .head_valid_o(head_valid),
       .head_o      (head),
       .take_i      (take),
@@ -228,6 +238,13 @@ module sph_store_tb;
     $display("[%0t] ERROR: %s", $time, msg);
     errors++;
   endfunction
+
+  // Every element lies inside the window, so the index check must pass
+  always @(posedge clk) begin
+    if (rst_n && win_fault != '0)
+      fail($sformatf("window fault at element %0d of order entry %0d", win_fault_elem, win_fault_moq
+           ));
+  end
 
   // AXI write slave with B responses in random order, memory written at B
   typedef struct {
@@ -436,6 +453,15 @@ module sph_store_tb;
     descs[moq].stride = st.stride;
     descs[moq].elem_lo = vl_t'(st.vstart);
     descs[moq].elem_hi = vl_t'(st.vl);
+    mem_descs[0][moq] = '0;
+    mem_descs[0][moq].store = 1'b1;
+    mem_descs[0][moq].mode = st.mode;
+    mem_descs[0][moq].idx64 = (st.ieew == 64);
+    mem_descs[0][moq].sew64 = (st.sew == 64);
+    mem_descs[0][moq].base = st.base;
+    mem_descs[0][moq].vl = vl_t'(st.vl);
+    mem_descs[0][moq].vstart = vl_t'(st.vstart);
+    mem_descs[0][moq].masked = st.masked;
 
     // Dispatch, send rows and commit every live micro-op
     nuops = (st.vl + epr - 1) / epr;
@@ -543,6 +569,7 @@ module sph_store_tb;
     xfer = '0;
     mask = '0;
     look_moq = '0;
+    mem_descs = '0;
     look_uop = '0;
     aw_ready = '0;
     w_ready = '0;
