@@ -3,6 +3,7 @@ dv/tb/sph_tb_if.sv
 dv/tb/sph_tb_pkg.sv
 dv/tests/sph_tests_pkg.sv
 dv/tests/sph_tests_mem_pkg.sv
+dv/tests/sph_tests_fault_pkg.sv
 dv/tests/sph_tests_xlu_pkg.sv
 dv/tests/sph_tests_iso_pkg.sv
 dv/tests/sph_tests_gather_pkg.sv

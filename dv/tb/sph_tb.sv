@@ -46,6 +46,7 @@ module sph_tb;
     if (!$value$plusargs("test=%s", name)) name = "main_e64_m1";
     test = sph_tests_pkg::sph_tests_create(name, tb_if);
     if (test == null) test = sph_tests_mem_pkg::sph_tests_create(name, tb_if);
+    if (test == null) test = sph_tests_fault_pkg::sph_tests_create(name, tb_if);
     if (test == null) test = sph_tests_xlu_pkg::sph_tests_create(name, tb_if);
     if (test == null) test = sph_tests_iso_pkg::sph_tests_create(name, tb_if);
     if (test == null) test = sph_tests_gather_pkg::sph_tests_create(name, tb_if);
