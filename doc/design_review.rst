@@ -247,12 +247,15 @@ buffer admission rule were worked through without a fault.
        SLVERR, a fault at element 8, and rows 2 and 3 still hold loaded
        elements past vstart.
      - Serious, wrong data
-     - The load-store queue sends a repair post for every row already
-       posted, with only the halves below the fault delivered, the row is
-       merged from the old destination again, and the fault is reported
-       after the repairs.
-     - Not fixed yet. ``load_bus_error`` faults only on the first line
-       returned.
+     - Fixed without repair posts. The load-store queue posts no row of a
+       load micro-op until every line of the micro-op has returned or been
+       cut, so the fault is known before the first post. Each post delivers
+       only the halves below the fault, and the lane group merges every
+       other half from the old destination. Rows of a load therefore wait
+       for its last line instead of chaining as each row arrives.
+     - ``mem_load_error_late``, which holds line 0 of ``vle64.v`` (vl 64)
+       until every other line has returned, answers line 1 with SLVERR, and
+       stores the elements from vstart, which must keep their old values.
    * - 22
      - The throughput loop needs about 120 lines in flight per port, but
        early loads may not take the last 8 trackers of the minimum, so at

@@ -497,9 +497,38 @@ buffer tells the two kinds apart, so their order does not matter. Index rows
 (``XferIndex``) of one micro-op are placed in the order in which each lane
 group sends them, so the RS bank must send them in ascending row order. A masked store also waits for its mask bits on ``xlu_all_mask``. A
 micro-op is reported complete when its data rows, its index rows and its
-mask have all arrived. A flush frees the slots of every uncommitted store of
-the context at once. Committed stores keep their slots until they have
-drained.
+mask have all arrived and its window check has passed or found its fault. A
+flush frees the slots of every uncommitted store of the context at once.
+Committed stores keep their slots until they have drained.
+
+Window check of stores
+~~~~~~~~~~~~~~~~~~~~~~
+
+Stores follow the window and alignment rule of loads. Elements are checked in
+ascending order, masked-off, prestart and tail elements never fault, and the
+lowest faulting element of the instruction becomes its fault. Every store
+micro-op is checked before it is reported complete:
+
+* A unit-stride store is checked from its descriptor, as a unit-stride load
+  is.
+* A strided store is walked by its context's address generation in program
+  order, 16 elements a cycle, exactly as a strided load, except that its
+  groups stop after the check and never reach the sorter. A strided store
+  micro-op is reported only once address generation has passed it.
+* An indexed store is checked on the index rows in its store data slots. Once
+  a slot holds every index row and, for a masked store, its mask, the check
+  engine of the store data buffer reads one part of an index row a cycle,
+  adds the base to each index in the next cycle and checks the window and
+  alignment in the cycle after. A part is ``NumLanes`` indices, so a row of
+  EEW 64 is one part and a row of EEW 32 is two. The engine serves one
+  micro-op at a time for every context, picked round robin, and its reads
+  go ahead of the drains at the slot RAMs.
+
+A fault lowers the fault element in the instruction's memory-order entry. The
+micro-op that holds the element reports the fault, commits, and traps with
+vstart at the element. Its drain writes only the elements below the fault,
+and the younger micro-ops are flushed with their slots, so no element at or
+above the fault is written.
 
 Drain
 ~~~~~
@@ -516,7 +545,8 @@ slot RAMs in turn, one row a cycle.
 * Strided and indexed stores form groups of 16 aligned element numbers. The
   drain reads the group's data rows and index rows, adds the base to each
   index (or steps the strided addresses by 16 times the stride), drops
-  masked-off elements and elements outside the window, and sends the group
+  masked-off elements and elements outside the window (which only a window
+  change after commit can leave there), and sends the group
   to the sorter in store mode. For each line of the sorted group it builds
   one single-beat burst from the line's members, so duplicate addresses
   keep the highest element.
@@ -561,13 +591,6 @@ behind ``sph_ram_1r1w``. The burst is copied into its buffer one beat a cycle
 while the other buffer drains on W, and W follows AW order. The hold check
 uses the trackers as they were one cycle earlier, which is safe because a
 context offers its next burst only after the previous one has been copied.
-
-Limits of this release
-~~~~~~~~~~~~~~~~~~~~~~
-
-Strided and indexed stores do not check their elements against the window
-before commit yet. The drain drops an element outside the window instead of
-writing it, so the window holds, but the store does not trap.
 
 Store path tests
 ~~~~~~~~~~~~~~~~

@@ -454,6 +454,13 @@ for that row to the lane group's RS bank, with ``delivered`` the halves it
 wrote, and only after the last write of that row was accepted. The LSQ sends
 exactly one post per load micro-op, row and lane group.
 
+The posts of a load micro-op are sent only after every line of the micro-op
+has returned or been cut by the window check. A read bus error on any line is
+therefore known before the first row is posted, however the lines return. The
+delivered set stops below the lowest faulting element of the instruction, so
+the rows above it are merged from the old destination, including halves whose
+data had already been written to the new register.
+
 Completion, commit and flush
 ----------------------------
 
@@ -467,8 +474,10 @@ completion response is sent when the instruction's ``last`` micro-op
 commits.
 
 An LSQ report with ``fault`` set makes the micro-op trap when it reaches the
-head. A ROB entry allocated with ``trap`` set (illegal instruction) traps
-likewise. The CTU then shows ``ctu_all_flush`` for one cycle with the
+head. A store micro-op is reported only after the window and alignment of its
+elements have been checked, so a store that faults traps precisely, like a
+load (see the memory ordering guide). A ROB entry allocated with ``trap`` set
+(illegal instruction) traps likewise. The CTU then shows ``ctu_all_flush`` for one cycle with the
 context's committed vtype, vl and vill and the new vstart, and increments the
 context's epoch on ``ctu_all_epoch`` in the same edge. Every unit drops the
 context's work whose epoch differs from the current one, and rename restores

@@ -53,6 +53,20 @@ Directed tests
    * - ``load_bus_error``
      - SLVERR and DECERR on R in the middle of a unit-stride and a strided
        load, trap at the lowest element of the line, resumed
+   * - ``mem_load_error_late``
+     - vle64.v with vl 64 whose line 0 is held until every other line has
+       returned and whose line 1 returns SLVERR. The trap must come at
+       element 8, a store from vstart must find the old values, and the load
+       is then resumed from vstart
+   * - ``mem_store_window``
+     - Strided stores (``vsse32``, ``vsse64``, one masked) and indexed
+       stores (``vsuxei``, ``vsoxei``, index EEW 32 and 64, SEW 32 and 64,
+       LMUL 1 and 8, masked and not, with a masked-off index far outside the
+       window) faulting on the window part way through, and one misaligned
+       indexed store. At each trap vstart must be the faulting element, the
+       active elements below it must have been written and no byte at or
+       above it, before the handler grows the window and the core resumes
+       from vstart. Seeds 1 to 3
    * - ``fault_with_younger_vset``
      - A load faulting at element 100 with a younger vsetvli already
        accepted, resumed with the vtype the trap left
