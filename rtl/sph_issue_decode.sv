@@ -767,6 +767,31 @@ module sph_issue_decode
   assign whole_log = (insn[31:29] == 3'd7) ? 2'd3 : ((insn[31:29] == 3'd3) ? 2'd2 : insn[30:29]);
   assign whole_vl = vl_t'((Vlen / 32) >> mem_eew64) << whole_log;
 
+  // Mask loads and stores and whole-register stores, the only EEW 8 accesses
+  logic mem_eew8;
+  logic mask_unaligned;
+  logic mask_hit;
+  logic mask_legal;
+  logic whole_store;
+  logic whole_store_legal;
+  vl_t  mask_bytes;
+  vl_t  mask_words;
+  assign mem_eew8 = (funct3 == 3'b000);
+  assign mask_unaligned = (issue_i.rs1[1:0] != '0);
+  assign mask_hit = (mem_load || mem_store) && (insn[31:26] == '0) && (field_vs2 == 5'b01011);
+
+  // A mask load from an address that is not word aligned stays illegal, because the load
+  // return path places whole words and does not shift bytes.
+  assign mask_legal = mask_hit && mem_eew8 && vm && !vill_i && !(mem_load && mask_unaligned);
+
+  assign whole_store = mem_store && (insn[28:26] == 3'b000) && (field_vs2 == 5'b01000);
+  assign whole_store_legal = whole_store && mem_eew8 && vm && whole_ok && aligned(
+      field_vd, whole_log
+  );
+
+  assign mask_bytes = (vl_i + vl_t'(7)) >> 3;
+  assign mask_words = (mask_bytes + vl_t'(3)) >> 2;
+
   // Take unit-stride, strided and indexed accesses
   // A masked load must not write v0. Clearing StoreFormsLegal leaves only unmasked unit-stride
   // stores legal.
@@ -797,7 +822,7 @@ module sph_issue_decode
       field_vd, mem_emul_log
   )) || (mem_whole && vm && whole_ok && aligned(
       field_vd, whole_log
-  )));
+  ))) || mask_legal || whole_store_legal;
 
   // Vector CSR accesses
   logic csr_hit;
@@ -859,11 +884,18 @@ module sph_issue_decode
   logic [2:0] uop_first;
   logic [2:0] uop_last;
 
+  vl_t eff_vstart;
+
   assign elem64 = (mem_legal && !mem_indexed) ? mem_eew64 : sew64;
-  assign eff_vl = (mem_legal && mem_whole) ? whole_vl : vl_i;
-  assign body_empty = (vstart_i >= eff_vl);
+  assign eff_vl = (mem_legal && (mem_whole || whole_store)) ? whole_vl
+      : (mask_legal ? mask_bytes : vl_i);
+
+  // A whole-register store moves words, so its vstart is cut to a word here. The drain takes
+  // the low bits from the descriptor's stride.
+  assign eff_vstart = whole_store_legal ? (vstart_i >> 2) : vstart_i;
+  assign body_empty = (eff_vstart >= eff_vl);
   assign vl_last = eff_vl - vl_t'(1);
-  assign uop_first = elem64 ? vstart_i[ElemShift-1+:3] : vstart_i[ElemShift+:3];
+  assign uop_first = elem64 ? eff_vstart[ElemShift-1+:3] : eff_vstart[ElemShift+:3];
   assign uop_last = elem64 ? vl_last[ElemShift-1+:3] : vl_last[ElemShift+:3];
 
   // Bits past the group only matter when the body is empty
@@ -921,7 +953,7 @@ module sph_issue_decode
     entry_o.vs1 = field_vs1;
     entry_o.vs2 = field_vs2;
     entry_o.vl = eff_vl;
-    entry_o.vstart = vstart_i;
+    entry_o.vstart = eff_vstart;
     entry_o.vstart_write = vstart_we_o;
     entry_o.vstart_next = vstart_o;
     entry_o.sew64 = elem64;
@@ -1024,6 +1056,9 @@ module sph_issue_decode
       entry_o.idx_valid = mem_indexed;
       entry_o.idx64 = mem_eew64;
       entry_o.masked = !vm;
+
+      // Bound a mask load by bytes, first byte in [31:16] and end in [15:0]
+      if (mask_legal && mem_load) entry_o.scalar = XlenW'({16'(vstart_i), 16'(mask_bytes)});
     end else if (fence_hit) begin
       entry_o.kind = KindFence;
       entry_o.op   = OpFence;
@@ -1075,9 +1110,21 @@ module sph_issue_decode
       // before the window check
       if (!mem_strided && !mem_indexed) desc_o.stride = mem_eew64 ? XlenW'(8) : XlenW'(4);
       desc_o.vl = eff_vl;
-      desc_o.vstart = vstart_i;
-      desc_o.nregs = 4'(4'd1 << (mem_whole ? whole_log : mem_emul_log));
+      desc_o.vstart = eff_vstart;
+      desc_o.nregs = 4'(4'd1 << ((mem_whole || whole_store) ? whole_log
+          : (mask_legal ? 2'd0 : mem_emul_log)));
       desc_o.early = mem_load && !mem_indexed && vm;
+
+      // Keep the byte vstart of a mask access or whole-register store in the stride
+      // A mask load runs on words, so the load path sees its bytes rounded out to words.
+      if (mask_legal || whole_store_legal) begin
+        desc_o.mode   = mask_legal ? MemMask : MemWhole;
+        desc_o.stride = XlenW'(vstart_i);
+      end
+      if (mask_legal && mem_load) begin
+        desc_o.vl = mask_words;
+        desc_o.vstart = vstart_i >> 2;
+      end
     end
   end
 

@@ -39,7 +39,6 @@ module sph_lg_load_row
     output logic     [NumCtx-1:0] stale_o
 );
 
-  localparam int HalfW = 32;
   localparam int RowOld = 0;
   localparam int RowNew = 1;
 
@@ -137,11 +136,10 @@ module sph_lg_load_row
     end
   end
 
-  // Merge the delivered halves over the old row
+  // Merge the delivered bytes over the old row
   always_comb begin
-    for (int h = 0; h < LgHalves; h++) begin
-      wr_data_o[h*HalfW+:HalfW] = step_q.active[h] ? data_q[RowNew][h*HalfW+:HalfW] :
-          data_q[RowOld][h*HalfW+:HalfW];
+    for (int b = 0; b < LgRowW / 8; b++) begin
+      wr_data_o[8*b+:8] = step_q.scalar[b] ? data_q[RowNew][8*b+:8] : data_q[RowOld][8*b+:8];
     end
   end
 

@@ -334,11 +334,11 @@ module sph_lsq_agen
           if (ptr_q != tail_i && ent_ready_i[idx]) begin
             if (!is_load) begin
               ptr_q <= ptr_q + 1'b1;
-            end else if (!ent_blocked_i[idx] || (desc.mode != MemUnit)) begin
+            end else if (!ent_blocked_i[idx] || !(desc.mode inside {MemUnit, MemMask})) begin
               logic [AddrW:0] last;
               last = {1'b0, cfg_i.win_bound} - (desc.eew64 ? (AddrW + 1)'(8) : (AddrW + 1)'(4));
               uop_q <= '0;
-              if (desc.mode == MemUnit) begin
+              if (desc.mode inside {MemUnit, MemMask}) begin
                 if (held_i == '0) state_q <= AgSetup;
               end else if (is_indexed) begin
                 state_q <= AgIndex;

@@ -171,7 +171,7 @@ module sph_lsq_drain
     logic [GroupByteW-1:0] hi;
     reg_base = GroupByteW'(slot_q.uop) << RegLog;
     reg_end = (GroupByteW'(slot_q.uop) + 1'b1) << RegLog;
-    body_lo = GroupByteW'(desc_q.elem_lo) << size_log;
+    body_lo = (GroupByteW'(desc_q.elem_lo) << size_log) + GroupByteW'(desc_q.lo_byte);
     body_hi = GroupByteW'(desc_q.elem_hi) << size_log;
     lo = (body_lo > reg_base) ? body_lo : reg_base;
     hi = (body_hi < reg_end) ? body_hi : reg_end;

@@ -159,6 +159,20 @@ module sph_lsq_moq
     return $clog2(RegBytes) - (eew64 ? 3 : 2);
   endfunction
 
+  // Ranges known from the descriptor
+  function automatic logic ranged(input mem_mode_e mode);
+    return mode inside {MemUnit, MemWhole, MemMask};
+  endfunction
+
+  // A mask store counts bytes, a mask load and a whole-register store count words
+  function automatic int unit_log(input mem_mode_e mode, input logic store, input logic eew64);
+    return (store && (mode == MemMask)) ? 0 : (eew64 ? 3 : 2);
+  endfunction
+
+  function automatic logic word_run(input mem_mode_e mode, input logic store);
+    return (mode == MemWhole) || ((mode == MemMask) && !store);
+  endfunction
+
   // Indexed accesses size their data by SEW, every other access by EEW
   function automatic logic data64(input mem_mode_e mode, input logic sew64, input logic eew64);
     return (mode inside {MemIdxOrd, MemIdxUnord}) ? sew64 : eew64;
@@ -223,9 +237,9 @@ module sph_lsq_moq
   assign ent_lo_o = lo_q;
   assign ent_hi_o = hi_q;
 
-  // Only a unit-stride store has its range before its groups are sorted
+  // Only a store without groups has its range before its groups are sorted
   always_comb begin
-    for (int j = 0; j < N; j++) ent_known_o[j] = desc_q[j].store && (desc_q[j].mode == MemUnit);
+    for (int j = 0; j < N; j++) ent_known_o[j] = desc_q[j].store && ranged(desc_q[j].mode);
   end
 
   always_comb begin
@@ -244,7 +258,7 @@ module sph_lsq_moq
   always_comb begin
     int shift;
     logic [VlW:0] vl_up;
-    shift = b_desc.eew64 ? 3 : 2;
+    shift = unit_log(b_desc.mode, b_desc.store, b_desc.eew64);
     b_lo = b_desc.base + (addr_t'(b_desc.vstart) << shift);
     b_hi = b_desc.base + (addr_t'(b_desc.vl) << shift);
     b_room = {1'b0, cfg_i.win_bound} - {1'b0, b_desc.base};
@@ -268,11 +282,14 @@ module sph_lsq_moq
   always_comb begin
     int shift;
     logic [AddrW:0] limit;
-    shift = c_desc.eew64 ? 3 : 2;
+    shift = unit_log(c_desc.mode, c_desc.store, c_desc.eew64);
     c_mis = c_desc.eew64 ? (c_desc.base[2:0] != '0) : (c_desc.base[1:0] != '0);
     limit = c_room_q[AddrW] ? '0 : (c_room_q >> shift);
     c_wf  = c_desc.vl;
-    if (c_desc.mode == MemUnit && c_desc.vl > c_desc.vstart) begin
+
+    // Byte elements are never misaligned
+    if (c_desc.mode inside {MemWhole, MemMask}) c_mis = 1'b0;
+    if (ranged(c_desc.mode) && c_desc.vl > c_desc.vstart) begin
       if (c_mis || (c_lo_q < cfg_i.win_base)) begin
         c_wf = c_desc.vstart;
       end else if (limit < (AddrW + 1)'(c_desc.vl)) begin
@@ -285,7 +302,7 @@ module sph_lsq_moq
         if (desc_q[j].mode == MemFence) begin
           c_block[j] = 1'b1;
         end else if (desc_q[j].store) begin
-          if (c_desc.mode != MemUnit || desc_q[j].mode != MemUnit) begin
+          if (!ranged(c_desc.mode) || !ranged(desc_q[j].mode)) begin
             c_block[j] = 1'b1;
           end else if ((c_lo_q < hi_q[j]) && (lo_q[j] < c_hi_q)) begin
             c_block[j] = 1'b1;
@@ -367,6 +384,17 @@ module sph_lsq_moq
   assign sdb_look_moq_o = wk_idx;
   assign sdb_look_uop_o = wk_uop_q;
 
+  // Report a fault of a word-run EEW 8 access at its first byte
+  // The first word of the body may start at a byte vstart, which the stride holds.
+  elem_t wk_fault_byte;
+  always_comb begin
+    wk_fault_byte = elem_t'(wk_fault_elem);
+    if (word_run(wk_desc.mode, wk_desc.store)) begin
+      wk_fault_byte = (wk_fault_elem == wk_desc.vstart) ? elem_t'(wk_desc.stride)
+          : elem_t'(wk_fault_elem << 2);
+    end
+  end
+
   // Build the report of the walker
   always_comb begin
     vl_t body_hi;
@@ -379,7 +407,7 @@ module sph_lsq_moq
     rpt_done_data_o.rob = rob_q[wk_idx][wk_uop_q];
     rpt_done_data_o.fault = wk_fault;
     rpt_done_data_o.cause = wk_fault ? wk_cause : '0;
-    rpt_done_data_o.fault_elem = wk_fault ? elem_t'(wk_fault_elem) : '0;
+    rpt_done_data_o.fault_elem = wk_fault ? wk_fault_byte : '0;
     body_hi = (wk_fault_elem < wk_desc.vl) ? wk_fault_elem : wk_desc.vl;
     for (int g = 0; g < NumLg; g++) begin
       rpt_post_data_o[g] = '0;
@@ -443,6 +471,7 @@ module sph_lsq_moq
     drain_info_o.base = drain_desc.base;
     drain_info_o.stride = drain_desc.stride;
     drain_info_o.elem_lo = drain_desc.vstart;
+    drain_info_o.lo_byte = (drain_desc.mode == MemWhole) ? drain_desc.stride[1:0] : '0;
     drain_info_o.elem_hi = (wf_q[drain_look_moq_i] < drain_desc.vl) ? wf_q[drain_look_moq_i] : drain_desc.vl;
   end
 

@@ -19,6 +19,8 @@ package sph_lsq_st_pkg;
 
   // Store instruction as the drain needs it
   // size_log is the data element size in log2 bytes (0 for vsm.v), idx64 the index width.
+  // lo_byte is added to the first byte of the body, for a whole-register store whose vstart
+  // falls inside a word.
   typedef struct packed {
     mem_mode_e mode;
     logic [1:0] size_log;
@@ -26,6 +28,7 @@ package sph_lsq_st_pkg;
     addr_t base;
     xlen_t stride;
     vl_t elem_lo;
+    logic [1:0] lo_byte;
     vl_t elem_hi;
   } st_desc_t;
 

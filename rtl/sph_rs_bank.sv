@@ -549,7 +549,25 @@ module sph_rs_bank
     op_d.active = pick_active[PathOp];
   end
 
+  // Take the delivered halves byte by byte, inside the byte bounds of a mask load
+  localparam int LgBytes = LgRowW / 8;
+  localparam int RowBytes = RowW / 8;
+  logic [LgBytes-1:0] load_bytes;
+  always_comb begin
+    logic [15:0] first_byte;
+    logic [15:0] end_byte;
+    logic [15:0] position;
+    first_byte = pick_info[PathLoad].scalar[31:16];
+    end_byte   = pick_info[PathLoad].scalar[15:0];
+    for (int b = 0; b < LgBytes; b++) begin
+      position = 16'(int'(pick_row[PathLoad]) * RowBytes + b) + 16'(lg_id_i) * 16'(LgBytes);
+      load_bytes[b] = pick_active[PathLoad][b/4]
+          && ((end_byte == '0) || ((position >= first_byte) && (position < end_byte)));
+    end
+  end
+
   // Form the load row step, which reads the old destination only for a partial row
+  // The row's byte enables travel in scalar.
   always_comb begin
     load_d = '0;
     load_d.valid = 1'b1;
@@ -563,7 +581,8 @@ module sph_rs_bank
     load_d.last = (pick_row[PathLoad] == row_t'(RowsPerReg - 1));
     load_d.vd = pick_info[PathLoad].vd;
     load_d.vs2 = pick_info[PathLoad].vd;
-    load_d.rd_vs3 = pick_info[PathLoad].src_valid[SrcVs3] && (pick_active[PathLoad] != '1);
+    load_d.rd_vs3 = pick_info[PathLoad].src_valid[SrcVs3] && (load_bytes != '1);
+    load_d.scalar = XlenW'(load_bytes);
     load_d.vs3 = pick_info[PathLoad].src[SrcVs3];
     load_d.uop_idx = pick_info[PathLoad].uop_idx;
     load_d.active = pick_active[PathLoad];

@@ -138,7 +138,8 @@ module sph_rs_entry
   end
 
   // Check the rows the next step reads. A load row that was delivered whole
-  // does not read its old destination, so it does not wait for it.
+  // does not read its old destination, so it does not wait for it, unless byte
+  // bounds in scalar cut it.
   always_comb begin
     sources_ready = 1'b1;
     for (int s = 0; s < NumSrc; s++) begin
@@ -146,7 +147,7 @@ module sph_rs_entry
         sources_ready = 1'b0;
       end
     end
-    if ((info_q.kind == KindLoad) && (active_q[row_q] == '1)) begin
+    if ((info_q.kind == KindLoad) && (active_q[row_q] == '1) && (info_q.scalar[15:0] == '0)) begin
       sources_ready = 1'b1;
     end
   end

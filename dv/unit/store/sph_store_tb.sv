@@ -435,6 +435,7 @@ module sph_store_tb;
     descs[moq].base = st.base;
     descs[moq].stride = st.stride;
     descs[moq].elem_lo = vl_t'(st.vstart);
+    descs[moq].lo_byte = '0;
     descs[moq].elem_hi = vl_t'(st.vl);
 
     // Dispatch, send rows and commit every live micro-op
