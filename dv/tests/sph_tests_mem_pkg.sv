@@ -390,6 +390,130 @@ package sph_tests_mem_pkg;
     endfunction
   endclass
 
+  // vsm.v over a filled area, with vl not a multiple of 8 or 32
+  class sph_test_mask_store_tail extends sph_mem_test;
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    virtual function void build();
+      longint unsigned base = ctx_base(0);
+      longint unsigned area = base + OutArea;
+      longint unsigned max = vlmax(32, 8);
+      longint unsigned lengths[$] = '{1, 9, 37, 71, 100, max / 2 + 13, max - 3, max};
+      int slot = 0;
+      use_ctx(0, base, base + WinSize);
+      set_latency(40, 120);
+      add_register_init(0);
+      preload_bytes(area, 64'h2000);
+
+      // Store each mask register at a byte offset into its own filled slot
+      foreach (lengths[i]) begin
+        longint unsigned vl = lengths[i];
+        longint unsigned addr = area + slot * 64'h100 + (i % 4) * 3;
+        int vreg = (i * 5) % 32;
+        sph_tb_log::info(
+            $sformatf(
+            "vsm.v v%0d with vl %0d writes %0d bytes at 0x%0h", vreg, vl, (vl + 7) / 8, addr));
+        add(0, rvv::vsetvli(5, 10, 32, 8), vl);
+        add(0, rvv::vsm(vreg, 11), addr);
+        slot++;
+      end
+
+      // Bytes below vstart stay as they were
+      add(0, rvv::vsetvli(5, 10, 64, 1), 61);
+      add(0, rvv::csrw(CsrVstart, 14), 3);
+      add(0, rvv::vsm(7, 11), area + slot * 64'h100 + 1);
+      slot++;
+      add(0, rvv::csrw(CsrVstart, 14), 6);
+      add(0, rvv::vsm(9, 11), area + slot * 64'h100);
+      slot++;
+
+      // Nothing is written for vl 0 or vstart at or past ceil(vl / 8)
+      add(0, rvv::vsetvli(5, 10, 64, 1), 0);
+      add(0, rvv::vsm(11, 11), area + slot * 64'h100);
+      add(0, rvv::vsetvli(5, 10, 64, 1), 17);
+      add(0, rvv::csrw(CsrVstart, 14), 3);
+      add(0, rvv::vsm(12, 11), area + slot * 64'h100);
+      add_dump(0, base + WinSize - dump_bytes());
+    endfunction
+  endclass
+
+  // vlm.v into v0 as the mask of a vadd, with vl not a multiple of 8
+  class sph_test_mask_load_vadd extends sph_mem_test;
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    virtual function void build();
+      longint unsigned base = ctx_base(0);
+      longint unsigned masks = base + TableArea;
+      struct {
+        int sew;
+        int lmul;
+        longint unsigned vl;
+      } cases[$];
+      use_ctx(0, base, base + WinSize);
+      set_latency(40, 160);
+      add_register_init(0);
+      preload_bytes(masks, 64'h1000);
+      cases.push_back('{64, 8, vlmax(64, 8) - 5});
+      cases.push_back('{32, 8, vlmax(32, 8)});
+      cases.push_back('{32, 4, 77});
+      cases.push_back('{64, 2, 13});
+      cases.push_back('{32, 1, 3});
+
+      // Load the mask, then add under it at once
+      foreach (cases[i]) begin
+        int dst = (i % 2) ? 16 : 24;
+        sph_tb_log::info($sformatf(
+                         "vlm.v v0 with vl %0d at SEW %0d LMUL %0d, then vadd.vv under v0",
+                         cases[i].vl,
+                         cases[i].sew,
+                         cases[i].lmul
+                         ));
+        add(0, rvv::vsetvli(5, 10, cases[i].sew, cases[i].lmul), cases[i].vl);
+        add(0, rvv::vlm(0, 11), masks + i * 64'h100);
+        add(0, rvv::vadd_vv(dst, 8, dst, 0), 0);
+        add_group_store(0, dst, cases[i].sew, cases[i].lmul);
+      end
+
+      // A mask load at a vstart inside a word keeps the bytes below it
+      add(0, rvv::vsetvli(5, 10, 64, 1), 45);
+      add(0, rvv::csrw(CsrVstart, 14), 2);
+      add(0, rvv::vlm(0, 11), masks + 64'h800);
+      add(0, rvv::vadd_vv(24, 8, 24, 0), 0);
+      add_dump(0, base + WinSize - dump_bytes());
+    endfunction
+  endclass
+
+  // vs<n>r.v for every n with vl 1 at SEW 32
+  class sph_test_whole_store_vl1 extends sph_mem_test;
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    virtual function void build();
+      longint unsigned base = ctx_base(0);
+      int counts[4] = '{1, 2, 4, 8};
+      use_ctx(0, base, base + WinSize);
+      set_latency(40, 200);
+      add_register_init(0);
+      add(0, rvv::vsetvli(5, 10, 32, 1), 1);
+
+      // Every byte of the group is written whatever vl is
+      foreach (counts[i]) begin
+        int n = counts[i];
+        int vreg = (n == 8) ? 8 : n * (i + 1);
+        sph_tb_log::info($sformatf("vs%0dr.v v%0d with vl 1 at SEW 32", n, vreg));
+        add(0, rvv::vsr(n, vreg, 11), take_out(0, group_bytes(n)));
+      end
+      add(0, rvv::vsetvli(5, 10, 32, 1), 1);
+      add(0, rvv::vadd_vv(1, 2, 3), 0);
+      add(0, rvv::vsr(1, 1, 11), take_out(0, group_bytes(1)));
+    endfunction
+  endclass
+
   // What a trap handler does before the core resumes
   typedef struct {
     int cause;
@@ -605,6 +729,45 @@ package sph_tests_mem_pkg;
       add(0, rvv::vluxei(64, DataReg, 11, IndexReg, 0), table_addr);
       add_group_store(0, DataReg, 64, 1);
       add_dump(0, bound - dump_bytes());
+    endfunction
+  endclass
+
+  // vs8r.v that crosses the window bound part way through its group
+  class sph_test_whole_store_fault extends sph_mem_fault_test;
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    virtual function void build();
+      longint unsigned base = ctx_base(0);
+      longint unsigned reg_bytes = group_bytes(1);
+      longint unsigned addr = take_out(0, group_bytes(8));
+      longint unsigned fault_at = reg_bytes + reg_bytes / 2 + 8;
+      use_ctx(0, base, addr + fault_at);
+      set_latency(40, 160, 60, 300);
+      cores[0].max_shadow = 6;
+      cores[0].min_shadow = 3;
+      preload_bytes(addr, group_bytes(8));
+      add_register_init(0);
+
+      // The bytes below the bound are written, and the store resumes there once it moves
+      sph_tb_log::info($sformatf("vs8r.v v8 faulting at byte %0d of %0d", fault_at, group_bytes(8)
+                       ));
+      add(0, rvv::vsetvli(5, 10, 32, 2), 5);
+      add(0, rvv::vsr(8, 8, 11), addr);
+      plan(CauseStoreAccess, fault_at, 0, base + WinSize, 1);
+
+      // Younger work decoded before the trap, run again after the resume
+      add(0, rvv::vadd_vv(16, 8, 8), 0);
+      add(0, rvv::vsr(2, 16, 11), take_out(0, group_bytes(8)));
+
+      // A second fault at the first byte of a vstart inside a word, skipped
+      add(0, rvv::csrw(CsrVstart, 14), 6);
+      add(0, rvv::vsr(4, 4, 11), base + WinSize - 4);
+      plan(CauseStoreAccess, 6, 0, 0, 0);
+      add(0, rvv::csrw(CsrVstart, 0));
+      add(0, rvv::vsr(1, 0, 11), take_out(0, group_bytes(1)));
+      add_dump(0, base + WinSize - dump_bytes() - 64'h1000);
     endfunction
   endclass
 
@@ -1519,6 +1682,10 @@ package sph_tests_mem_pkg;
     sph_test_spmv_two_ctx spmv_two_ctx;
     sph_test_mem_random mem_random;
     sph_test_coalescing coalescing;
+    sph_test_mask_store_tail mask_store_tail;
+    sph_test_mask_load_vadd mask_load_vadd;
+    sph_test_whole_store_vl1 whole_store_vl1;
+    sph_test_whole_store_fault whole_store_fault;
     case (name)
       "mem_gather_forms": begin
         indexed_forms = new(name, vif, 0);
@@ -1591,6 +1758,22 @@ package sph_tests_mem_pkg;
       "mem_coalescing": begin
         coalescing = new(name, vif);
         return coalescing;
+      end
+      "mem_mask_store_tail": begin
+        mask_store_tail = new(name, vif);
+        return mask_store_tail;
+      end
+      "mem_mask_load_vadd": begin
+        mask_load_vadd = new(name, vif);
+        return mask_load_vadd;
+      end
+      "mem_whole_store_vl1": begin
+        whole_store_vl1 = new(name, vif);
+        return whole_store_vl1;
+      end
+      "mem_whole_store_fault": begin
+        whole_store_fault = new(name, vif);
+        return whole_store_fault;
       end
       default: return null;
     endcase
