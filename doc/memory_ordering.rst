@@ -44,7 +44,8 @@ from the cross-lane unit, and masked-off elements are dropped from their
 groups before the window check, so they neither fault nor take a line. A
 masked unit-stride load is walked as a strided load with a stride of one
 element. Whole-register loads are unit-stride loads of n x VLEN / EEW
-elements. Index rows of stores travel the same transfer path but go to the
+elements, and a ``vlm.v`` is a unit-stride load of the 32-bit words that
+cover its bytes. Index rows of stores travel the same transfer path but go to the
 store data slots, and they take no index slot.
 
 Elements are checked in ascending element order. The first element that
@@ -512,7 +513,9 @@ slot RAMs in turn, one row a cycle.
   It cuts the bytes of the micro-op into bursts of up to 4 lines that stay
   inside one 256-byte chunk, reads the rows each line needs and sets a strobe
   for every byte that is active (inside ``vstart`` to ``vl`` and, for a
-  masked store, with its mask bit set).
+  masked store, with its mask bit set). A ``vsm.v`` is active from its byte
+  vstart to ceil(vl / 8), and a ``vs<n>r.v`` from its byte vstart to the end
+  of its group, whatever vl is.
 * Strided and indexed stores form groups of 16 aligned element numbers. The
   drain reads the group's data rows and index rows, adds the base to each
   index (or steps the strided addresses by 16 times the stride), drops
@@ -568,6 +571,14 @@ Limits of this release
 Strided and indexed stores do not check their elements against the window
 before commit yet. The drain drops an element outside the window instead of
 writing it, so the window holds, but the store does not trap.
+
+A ``vs<n>r.v`` and a ``vlm.v`` are checked against the window per 32-bit
+word from their address. Where the window's base or bound does not fall on
+such a word, the access traps at the first byte of the word that crosses
+it, although the bytes below the edge lie inside the window. A fault at a
+byte past the largest element index of the build (1,023 large, 255 small)
+cannot be reported in vstart, which only a ``vs4r.v`` or ``vs8r.v`` can
+reach.
 
 Store path tests
 ~~~~~~~~~~~~~~~~

@@ -52,7 +52,8 @@ Instruction subset
 
 The subset below runs in this release, at SEW 32 and 64 and LMUL 1 to 8.
 Every other instruction traps as an illegal instruction at commit, in program
-order, and so do the cases decode rejects: SEW or EEW other than 32 and 64,
+order, and so do the cases decode rejects: SEW other than 32 and 64, EEW
+other than 32 and 64 (``vlm.v``, ``vsm.v`` and ``vs<n>r.v`` are EEW 8),
 fractional or reserved LMUL, an EMUL (LMUL x EEW / SEW) outside 1 to 8, a
 register group not aligned to its LMUL or EMUL, a masked operation whose vd
 overlaps v0, any vector instruction while vill is set, and any FP instruction
@@ -73,9 +74,11 @@ a reserved rounding mode (5 to 7). Encodings that RVV reserves, such as
        strided ``vlse32.v``, ``vlse64.v``, ``vsse32.v``, ``vsse64.v``,
        indexed ``vluxei32.v``, ``vluxei64.v``, ``vloxei32.v``,
        ``vloxei64.v``, ``vsuxei32.v``, ``vsuxei64.v``, ``vsoxei32.v``,
-       ``vsoxei64.v``, masked or not, and the whole-register loads
-       ``vl<n>re32.v``, ``vl<n>re64.v``. Fault-only-first loads, ``vlm.v``,
-       ``vsm.v`` and ``vs<n>r.v`` are not built in this release and trap
+       ``vsoxei64.v``, masked or not, the whole-register loads
+       ``vl<n>re32.v``, ``vl<n>re64.v`` and stores ``vs1r.v``, ``vs2r.v``,
+       ``vs4r.v``, ``vs8r.v``, and the mask loads and stores ``vlm.v``,
+       ``vsm.v``. Fault-only-first loads are not built in this release and
+       trap
    * - Integer
      - ``vadd``, ``vsub``, ``vrsub``, ``vand``, ``vor``, ``vxor``, ``vsll``,
        ``vsrl``, ``vsra``, ``vminu``, ``vmin``, ``vmaxu``, ``vmax`` in the
@@ -133,6 +136,12 @@ source is read before its destination is renamed. The body of a mask
 register operation is bits vstart to vl - 1 of row 0, and every other bit
 keeps its old value. ``vmv<n>r.v`` moves n x VLEN / SEW elements whatever vl
 is, needs vd and vs2 aligned to n and traps while vill is set.
+``vlm.v`` and ``vsm.v`` move ceil(vl / 8) bytes, are unmasked only, and
+trap while vill is set. The bytes of vd past them keep their old values, as
+every tail does. ``vs<n>r.v`` stores n x VLEN / 8 bytes whatever vl and
+vtype are, also while vill is set, and needs vs3 aligned to n. vstart counts
+bytes for all three. A ``vlm.v`` whose address is not a multiple of 4 traps
+as an illegal instruction in this release.
 ``vmv.s.x`` and ``vfmv.s.f`` write element 0 only when vl is above 0 and
 vstart is 0. ``vfredusum`` adds in element order exactly as ``vfredosum``
 does, so both give the same result. FP reductions accrue the flags of every
@@ -389,6 +398,16 @@ waits in the read trackers until the micro-ops are dispatched.
 saturated) the context can take now, and rename sends a store only when the
 credit covers it (1 slot, or 2 or 3 for an indexed store).
 
+The EEW 8 forms are not run byte by byte everywhere. A ``vsm.v`` descriptor
+(``MemMask``, a store) counts bytes in ``vl`` and ``vstart``. A ``vlm.v``
+descriptor (``MemMask``, a load) and a ``vs<n>r.v`` descriptor
+(``MemWhole``) count 32-bit words, with the body rounded out to whole words,
+and ``stride`` holds vstart in bytes. The window is checked per word for
+these two, and the LSQ reports a fault at the first byte of the faulting
+word, or at the byte vstart when that word is the first of the body. The
+store drain starts a ``vs<n>r.v`` at the byte vstart. The lane groups cut a
+``vlm.v`` to its bytes, as the next section describes.
+
 Row steps and wake-up
 ---------------------
 
@@ -423,11 +442,18 @@ lane group's ready for its path is high.
 and the mask bits, and for a load row it is the set of halves the LSQ
 delivered.
 
-A load row with every half delivered reads nothing. The lane group raises
+A load row carries one enable per byte of the slice in ``scalar``: the
+bytes of the delivered halves, and for a ``vlm.v`` only those inside the
+byte bounds that decode places in the micro-op's ``scalar`` (first byte in
+bits 31:16, end in bits 15:0, end 0 for every other load). ``rd_vs3`` is
+set whenever a byte is not enabled, and such a row waits for ``old_vd`` even
+when every half was delivered.
+
+A load row with every byte enabled reads nothing. The lane group raises
 its row event once no accepted load write of that row is still pending. A
 load row with ``rd_vs3`` set reads row ``r`` of the new ``vd`` and of
 ``old_vd`` through bank ports that the collector does not hold, and writes
-the merged row back whole before it raises the event. Tail, prestart and
+the merged row back whole, byte by byte, before it raises the event. Tail, prestart and
 masked-off elements therefore always keep the old destination's values,
 also under the agnostic policies.
 

@@ -122,6 +122,23 @@ Directed tests
        bound into each lane group counts the accepted FMA row steps from the
        first to the last, and the test fails below 0.95 per cycle in any
        lane group
+   * - ``mem_mask_store_tail``
+     - ``vsm.v`` at byte offsets into filled memory with vl not a multiple
+       of 8 or 32, at vl 0 and with vstart inside a word. The bytes past
+       ceil(vl / 8) and below vstart must keep their old values
+   * - ``mem_mask_load_vadd``
+     - ``vlm.v`` into v0 with vl not a multiple of 8, each followed at once
+       by a ``vadd.vv`` under v0, at SEW 32 and 64 and LMUL 1 to 8, and
+       once with vstart inside a word. The bytes of v0 past the load keep
+       their old values
+   * - ``mem_whole_store_vl1``
+     - ``vs1r.v``, ``vs2r.v``, ``vs4r.v`` and ``vs8r.v`` with vl 1 at SEW 32,
+       every byte of each group stored
+   * - ``mem_whole_store_fault``
+     - ``vs8r.v`` crossing the window bound in its second register, with
+       B responses slow. The bytes below the bound are written, and after
+       the bound moves the store resumes from the byte vstart. Then a
+       ``vs4r.v`` with vstart 6 faults at byte 6 and is skipped
    * - ``load_merge_policies``
      - Loads whose vl or vstart falls inside a row, and masked loads, at
        SEW 32 and 64 under the undisturbed and the agnostic tail and mask
