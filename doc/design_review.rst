@@ -89,8 +89,8 @@ First review
      - Moderate, wrong data
      - Whole-register moves, loads and stores use n x VLEN / EEW elements
        whatever vl is. vstart still applies.
-     - ``xlu_mask_moves`` (``vmv<n>r.v``) and ``whole_reg_loads``.
-       Whole-register stores are not built yet.
+     - ``xlu_mask_moves`` (``vmv<n>r.v``), ``whole_reg_loads``,
+       ``mem_whole_mask`` and ``mem_whole_store_vl1`` (``vs<n>r.v``).
    * - 9
      - ``vsuxei64`` at SEW 64 needs 512 bytes of data and 512 of indices in
        one slot of 512 bytes.
