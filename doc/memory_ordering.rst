@@ -45,8 +45,8 @@ groups before the window check, so they neither fault nor take a line. A
 masked unit-stride load is walked as a strided load with a stride of one
 element. Whole-register loads are unit-stride loads of n x VLEN / EEW
 elements, and a ``vlm.v`` is a unit-stride load of the 32-bit words that
-cover its bytes. Index rows of stores travel the same transfer path but go to the
-store data slots, and they take no index slot.
+cover its bytes. Index rows of stores travel the same transfer path but go
+to the store data slots, and they take no index slot.
 
 Elements are checked in ascending element order. The first element that
 lies outside the window or is not aligned to its EEW cuts its group there,

@@ -56,9 +56,10 @@ order, and so do the cases decode rejects: SEW other than 32 and 64, EEW
 other than 32 and 64 (``vlm.v``, ``vsm.v`` and ``vs<n>r.v`` are EEW 8),
 fractional or reserved LMUL, an EMUL (LMUL x EEW / SEW) outside 1 to 8, a
 register group not aligned to its LMUL or EMUL, a masked operation whose vd
-overlaps v0, any vector instruction while vill is set, and any FP instruction
-(``vfmv.v.f``, sign injection and ``vfclass.v`` included) while ``frm`` holds
-a reserved rounding mode (5 to 7). Encodings that RVV reserves, such as
+overlaps v0, any vector instruction but a whole-register load or store while
+vill is set, and any FP instruction (``vfmv.v.f``, sign injection and
+``vfclass.v`` included) while ``frm`` holds a reserved rounding mode (5 to
+7). Encodings that RVV reserves, such as
 ``vmv.v.v`` or ``vid.v`` with a nonzero vs2 field, trap as well.
 
 .. list-table::
