@@ -452,6 +452,7 @@ module sph_store_tb;
     descs[moq].base = st.base;
     descs[moq].stride = st.stride;
     descs[moq].elem_lo = vl_t'(st.vstart);
+    descs[moq].lo_byte = '0;
     descs[moq].elem_hi = vl_t'(st.vl);
     mem_descs[0][moq] = '0;
     mem_descs[0][moq].store = 1'b1;
