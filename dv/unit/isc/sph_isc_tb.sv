@@ -41,6 +41,7 @@ module sph_isc_tb;
 
   always #1 clk = !clk;
 
+  string test_name = "isc_groups";
   int unsigned cycle = 0;
   int errors = 0;
   int checked = 0;
@@ -60,7 +61,6 @@ module sph_isc_tb;
     end
   endfunction
 
-  string test_name = "isc_groups";
 
   // Give up on a hang
   always @(posedge clk) begin
@@ -84,8 +84,15 @@ module sph_isc_tb;
     // Compare the fields carried through
     if (result.ctx != group.ctx || result.epoch != group.epoch || result.store != group.store ||
         result.tag != group.tag || result.eew64 != group.eew64)
-      fail($sformatf("%s: header came back as ctx %0d epoch %0d store %0d tag %0d eew64 %0d",
-                     where, result.ctx, result.epoch, result.store, result.tag, result.eew64));
+      fail($sformatf(
+           "%s: header came back as ctx %0d epoch %0d store %0d tag %0d eew64 %0d",
+           where,
+           result.ctx,
+           result.epoch,
+           result.store,
+           result.tag,
+           result.eew64
+           ));
 
     // Count the valid inputs and their bounds
     for (int i = 0; i < SorterWidth; i++) begin
@@ -96,24 +103,36 @@ module sph_isc_tb;
         if (group.elems[i].addr > hi) hi = group.elems[i].addr;
       end
     end
-    if (result.any_valid != (count > 0)) fail($sformatf("%s: any_valid %0d with %0d elements",
-                                                        where, result.any_valid, count));
+    if (result.any_valid != (count > 0))
+      fail($sformatf("%s: any_valid %0d with %0d elements", where, result.any_valid, count));
     if (count > 0 && (result.min_addr != lo || result.max_addr != hi))
-      fail($sformatf("%s: bounds 0x%0h..0x%0h, expected 0x%0h..0x%0h", where, result.min_addr,
-                     result.max_addr, lo, hi));
+      fail($sformatf(
+           "%s: bounds 0x%0h..0x%0h, expected 0x%0h..0x%0h",
+           where,
+           result.min_addr,
+           result.max_addr,
+           lo,
+           hi
+           ));
 
     // Slots hold the valid elements in ascending address order
     for (int s = 0; s < SorterWidth; s++) begin
       if (result.slots[s].valid != (s < count)) begin
-        fail($sformatf("%s: slot %0d valid %0d with %0d elements", where, s,
-                       result.slots[s].valid, count));
+        fail($sformatf(
+             "%s: slot %0d valid %0d with %0d elements", where, s, result.slots[s].valid, count));
         return;
       end
     end
     for (int s = 1; s < count; s++) begin
       if (result.slots[s].addr < result.slots[s-1].addr)
-        fail($sformatf("%s: slot %0d at 0x%0h below slot %0d at 0x%0h", where, s,
-                       result.slots[s].addr, s - 1, result.slots[s-1].addr));
+        fail($sformatf(
+             "%s: slot %0d at 0x%0h below slot %0d at 0x%0h",
+             where,
+             s,
+             result.slots[s].addr,
+             s - 1,
+             result.slots[s-1].addr
+             ));
     end
 
     // Match every slot to exactly one input element
@@ -127,8 +146,13 @@ module sph_isc_tb;
         end
       end
       if (!found)
-        fail($sformatf("%s: slot %0d (0x%0h, element %0d) matches no input", where, s,
-                       result.slots[s].addr, result.slots[s].elem));
+        fail($sformatf(
+             "%s: slot %0d (0x%0h, element %0d) matches no input",
+             where,
+             s,
+             result.slots[s].addr,
+             result.slots[s].elem
+             ));
     end
 
     // Duplicates: a store keeps only the highest element of an address
@@ -142,8 +166,14 @@ module sph_isc_tb;
         end
       end
       if (result.slots[s].dup_drop == keep)
-        fail($sformatf("%s: slot %0d (0x%0h, element %0d) dup_drop %0d", where, s,
-                       result.slots[s].addr, result.slots[s].elem, result.slots[s].dup_drop));
+        fail($sformatf(
+             "%s: slot %0d (0x%0h, element %0d) dup_drop %0d",
+             where,
+             s,
+             result.slots[s].addr,
+             result.slots[s].elem,
+             result.slots[s].dup_drop
+             ));
     end
 
     // Lines: one head on the first slot, members are the kept slots of the line
@@ -151,18 +181,28 @@ module sph_isc_tb;
       longint unsigned line = result.slots[s].addr / LineBytes;
       bit first = (s == 0) || (result.slots[s-1].addr / LineBytes != line);
       if (result.slots[s].line_head != first)
-        fail($sformatf("%s: slot %0d line_head %0d, first of its line %0d", where, s,
-                       result.slots[s].line_head, first));
+        fail($sformatf(
+             "%s: slot %0d line_head %0d, first of its line %0d",
+             where,
+             s,
+             result.slots[s].line_head,
+             first
+             ));
       if (first) begin
         logic [SorterWidth-1:0] members = '0;
-        logic [LineBytes-1:0] strobe = '0;
-        logic [LineBytes-1:0] expected_strobe = '0;
+        logic [  LineBytes-1:0] strobe = '0;
+        logic [  LineBytes-1:0] expected_strobe = '0;
         for (int t = s; t < count && result.slots[t].addr / LineBytes == line; t++) begin
           if (!result.slots[t].dup_drop) members[t] = 1'b1;
         end
         if (result.slots[s].line_members != members)
-          fail($sformatf("%s: line 0x%0h members %b, expected %b", where, line * LineBytes,
-                         result.slots[s].line_members, members));
+          fail($sformatf(
+               "%s: line 0x%0h members %b, expected %b",
+               where,
+               line * LineBytes,
+               result.slots[s].line_members,
+               members
+               ));
 
         // Strobes of the beat that the members give
         for (int t = 0; t < SorterWidth; t++) begin
@@ -177,8 +217,13 @@ module sph_isc_tb;
           end
         end
         if (strobe != expected_strobe)
-          fail($sformatf("%s: line 0x%0h strobes %h, expected %h", where, line * LineBytes,
-                         strobe, expected_strobe));
+          fail($sformatf(
+               "%s: line 0x%0h strobes %h, expected %h",
+               where,
+               line * LineBytes,
+               strobe,
+               expected_strobe
+               ));
       end
     end
     checked++;
@@ -199,9 +244,11 @@ module sph_isc_tb;
       end
       if (out_valid && !out_ready) backpressure++;
       if (out_valid && out_ready) begin
-        automatic bit matched = 1'b0;
+        automatic bit matched;
+        matched = 1'b0;
         while (!matched && sent_q.size() > 0) begin
-          automatic sent_t entry = sent_q.pop_front();
+          automatic sent_t entry;
+          entry = sent_q.pop_front();
           if (entry.group.ctx == out_group.ctx && entry.group.tag == out_group.tag &&
               entry.group.epoch == out_group.epoch) begin
             matched = 1'b1;
@@ -209,15 +256,23 @@ module sph_isc_tb;
           end else if (entry.group.epoch != epoch[entry.group.ctx]) begin
             dropped++;
           end else begin
-            fail($sformatf("group ctx %0d tag %0d lost, next out is ctx %0d tag %0d",
-                           entry.group.ctx, entry.group.tag, out_group.ctx, out_group.tag));
+            fail($sformatf(
+                 "group ctx %0d tag %0d lost, next out is ctx %0d tag %0d",
+                 entry.group.ctx,
+                 entry.group.tag,
+                 out_group.ctx,
+                 out_group.tag
+                 ));
           end
         end
         if (!matched)
           fail($sformatf("group ctx %0d tag %0d out of nowhere", out_group.ctx, out_group.tag));
         if (out_group.epoch != epoch[out_group.ctx] && cycle > flush_cycle[out_group.ctx] + 2)
-          fail($sformatf("group ctx %0d tag %0d of a flushed epoch left the sorter",
-                         out_group.ctx, out_group.tag));
+          fail($sformatf(
+               "group ctx %0d tag %0d of a flushed epoch left the sorter",
+               out_group.ctx,
+               out_group.tag
+               ));
       end
     end
   end
@@ -245,11 +300,11 @@ module sph_isc_tb;
     longint unsigned anchor;
     int first_elem;
     longint stride;
-    group.ctx = ctx_t'($urandom_range(NumCtx - 1, 0));
+    group.ctx   = ctx_t'($urandom_range(NumCtx - 1, 0));
     group.epoch = epoch[group.ctx];
     group.store = $urandom_range(1, 0);
     group.eew64 = $urandom_range(1, 0);
-    group.tag = 8'(tag_count);
+    group.tag   = 8'(tag_count);
     tag_count++;
     size = group.eew64 ? 8 : 4;
     base = ({$urandom(), $urandom()} & AddrMask) & ~longint'(LineBytes * 64 - 1);
@@ -273,8 +328,8 @@ module sph_isc_tb;
         // ascending, a line every few elements
         default: addr = base + i * size * 2;
       endcase
-      group.elems[i].addr = addr_t'(addr & AddrMask);
-      group.elems[i].elem = elem_t'(first_elem + i);
+      group.elems[i].addr  = addr_t'(addr & AddrMask);
+      group.elems[i].elem  = elem_t'(first_elem + i);
       group.elems[i].valid = ($urandom_range(9, 0) != 0);
     end
     if ($urandom_range(19, 0) == 0) begin
@@ -358,12 +413,13 @@ module sph_isc_tb;
     in_valid = 1'b0;
     drain();
     $display("[%0t] rate: %0d groups taken in %0d cycles", $time, taken, offered);
-    if (taken != offered) fail($sformatf("sorter refused %0d groups with the output free",
-                                         offered - taken));
+    if (taken != offered)
+      fail($sformatf("sorter refused %0d groups with the output free", offered - taken));
 
     // Corner groups: 16 equal addresses, all masked, every context alike
     for (int c = 0; c < NumCtx; c++) begin
-      automatic isc_in_t group = make_group(2);
+      automatic isc_in_t group;
+      group = make_group(2);
       group.ctx = ctx_t'(c);
       group.epoch = epoch[c];
       group.store = 1'b1;
@@ -384,7 +440,8 @@ module sph_isc_tb;
     ready_percent = 60;
     for (int n = 0; n < RandomGroups; n++) begin
       if ($urandom_range(99, 0) == 0) begin
-        automatic int c = $urandom_range(NumCtx - 1, 0);
+        automatic int c;
+        c = $urandom_range(NumCtx - 1, 0);
         flush = '0;
         flush.valid = 1'b1;
         flush.ctx = ctx_t'(c);
@@ -400,8 +457,8 @@ module sph_isc_tb;
       end
       send(make_group($urandom_range(5, 0)));
       if (n % 1000 == 999) begin
-        $display("[%0t] %0d random groups sent, %0d checked, %0d dropped by flushes", $time,
-                 n + 1, checked, dropped);
+        $display("[%0t] %0d random groups sent, %0d checked, %0d dropped by flushes", $time, n + 1,
+                 checked, dropped);
         $fflush();
       end
     end
