@@ -26,7 +26,7 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall lint/verilator.vlt --top-module
 VERILATOR_TB := $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal \
 	-Wno-lint -Wno-style --top-module sph_tb -CFLAGS -O1 -x-assign unique -x-initial unique
 
-.PHONY: all ci lint lint-format test test-header test-fpu test-store test-verilator test-sim elab coverage clean coalescing \
+.PHONY: all ci lint lint-format test test-header test-fpu test-store test-isc test-lsq-load test-verilator test-sim elab coverage clean coalescing \
 	$(addprefix test-verilator-,$(BUILDS)) $(addprefix test-sim-,$(BUILDS)) $(addprefix lint-,$(BUILDS)) \
 	$(addprefix elab-,$(BUILDS))
 
@@ -64,7 +64,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	$(ELAB_CMD) $(ELAB_MODELS_FLAG) $(shell cat $(MODELS_F)) -f $(RTL_$*)
 
 # Self-checking tests in Verilator and in the simulator, both builds
-test: test-header test-fpu test-store test-verilator test-sim
+test: test-header test-fpu test-store test-isc test-lsq-load test-verilator test-sim
 
 # FP units against SoftFloat vectors
 FPU_TB_F := dv/unit/fpu/sph_fpu_tb.f
@@ -106,6 +106,36 @@ $(addprefix test-store-,$(BUILDS)): test-store-%:
 	@echo "test: store path, $* build, simulator"
 	$(call SIM_UNIT_RUN,sph_store_tb,$(STORE_SEED),$(BUILD)/store_tb_$*/cache) $(DEFINE_$*) -f $(STORE_TB_F) \
 	  +seed=$(STORE_SEED)
+
+# Sorter and load path against their own models, both builds, both simulators
+UNIT_SEEDS ?= 1
+UNIT_TOP_isc := sph_isc_tb
+UNIT_TOP_lsq_load := sph_lsq_load_tb
+VERILATOR_UNIT := $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint \
+	-Wno-style -CFLAGS -O1 -x-assign unique -x-initial unique
+
+test-isc: $(addprefix test-unit-isc-,$(BUILDS))
+
+test-lsq-load: $(addprefix test-unit-lsq_load-,$(BUILDS))
+
+test-unit-%: UNIT = $(word 1,$(subst -, ,$*))
+test-unit-%: UNIT_BUILD = $(word 2,$(subst -, ,$*))
+test-unit-%:
+	@mkdir -p $(BUILD)/$*
+	@status=0; \
+	$(PYTHON) dv/run_tests.py --label $*-verilator --list dv/unit/$(UNIT)/list.txt --known $(KNOWN) \
+	  --seeds $(UNIT_SEEDS) --jobs $(JOBS) --log-dir $(BUILD)/$*/verilator_logs \
+	  --summary $(BUILD)/results/$*-verilator.txt \
+	  --build "$(VERILATOR_UNIT) $(DEFINE_$(UNIT_BUILD)) --top-module $(UNIT_TOP_$(UNIT)) \
+	    -Mdir $(BUILD)/$*/verilator -o sim -f dv/unit/$(UNIT)/$(UNIT_TOP_$(UNIT)).f" \
+	  --run "$(BUILD)/$*/verilator/sim +test={test} +seed={seed} \
+	    +verilator+rand+reset+2 +verilator+seed+{seed}" || status=1; \
+	$(PYTHON) dv/run_tests.py --label $*-sim --list dv/unit/$(UNIT)/list.txt --known $(KNOWN) \
+	  --seeds $(UNIT_SEEDS) --jobs $(JOBS) --log-dir $(BUILD)/$*/sim_logs \
+	  --summary $(BUILD)/results/$*-sim.txt --build "true" \
+	  --run "$(call SIM_UNIT_RUN,$(UNIT_TOP_$(UNIT)),{seed},$(BUILD)/$*/cache) \
+	    $(DEFINE_$(UNIT_BUILD)) -f dv/unit/$(UNIT)/$(UNIT_TOP_$(UNIT)).f +test={test} +seed={seed}" \
+	  || status=1; exit $$status
 
 # Register header against the register table
 test-header:
