@@ -131,6 +131,139 @@ Directed tests
 The register header is checked against the register table of the
 interface guide by ``dv/tests/check_regs_header.py``.
 
+Unit testbenches
+----------------
+
+The sorter and the load path of the load-store queue have testbenches of
+their own, written from the interface and microarchitecture guides. ``make
+test-isc`` and ``make test-lsq-load`` build each on both builds and run its
+list (``dv/unit/isc/list.txt``, ``dv/unit/lsq_load/list.txt``) in Verilator
+and in the simulator. ``make test`` runs both, and a test named in
+``dv/tests/known_issues.txt`` does not fail the target.
+
+The sorter testbench (``dv/unit/isc``) drives ``sph_isc`` alone. Its model
+sorts each group by address, keeps only the highest element of a duplicate
+address in a store group, gives each line one head whose members are the
+kept slots of that line, builds the byte strobes that those members give,
+and takes the lowest and highest address.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Pass condition
+   * - ``isc_groups``
+     - 400 groups back to back with the output always ready. Then, on every
+       context, a store group and a load group of 16 equal addresses and an
+       all-masked group. Then 3,000 random groups of both kinds, both EEWs
+       and six address patterns on random contexts, with the output ready
+       in 60% of the cycles and a flush of a random context about every 100
+       groups. Last, a reset in mid-traffic and a group in the first cycle
+       after it.
+     - Every group leaves in order and matches the model. The sorter takes a
+       group every cycle while its output is ready. Only groups of a flushed
+       epoch may be missing, and none of them leaves later than two cycles
+       after its flush. A waiting output holds steady, and no output is
+       valid during reset.
+
+The load path testbench (``dv/unit/lsq_load``) connects ``sph_lsq`` and
+``sph_isc`` and plays decode, rename, the reservation stations, the
+cross-lane unit, the CTU and the lane groups around them. It sends the
+descriptors and micro-ops, the index rows of indexed loads and the mask bits
+of masked ones, commits a micro-op once the queue has reported it and posted
+every row, and flushes the context at a reported fault. Its AXI4 read slave
+answers after 40 to 300 cycles in random order across IDs, holds AR ready
+low in 30% of the cycles, and answers SLVERR on chosen lines. Each context
+has its own window and each load its own 64 KiB region in it, so that every
+AR line can be traced to the loads that may ask for it. Memory holds a hash
+of each word's address, which changes under a flushed context in
+``lsq_load_flush``. These checks run on every transfer:
+
+* Every AR lies inside one context's window, and each of its lines holds an
+  active element of a load below that load's first window or alignment
+  fault.
+* Every AR is an INCR burst of 1 to 4 64-byte beats inside one 256-byte
+  chunk, on the port of that chunk, with the specified cache and prot
+  values and an ID that no other read in flight on the port has.
+* The beats on AXI never exceed a port's trackers, a context's minimum plus
+  cap, or the shared pool beyond the minimums.
+* Every write to a lane group carries the memory's data for its element
+  position, once, and never for an inactive element or one at or past a
+  window fault.
+* Each micro-op gets one post per row and lane group, after the row's last
+  write, and the post's halves are exactly those written and those the
+  load must deliver.
+* A reported fault names the load's first faulting element and its cause.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Pass condition
+   * - ``lsq_load_forms``
+     - 12 random loads per context (16 on the small build) on every context
+       at once: unit-stride, strided with negative and zero strides, and
+       ordered and unordered indexed with index EEW 32 and 64, at SEW 32
+       and 64, LMUL 1 to 4, with random vl and vstart, unmasked.
+     - The checks above, and every load completes.
+   * - ``lsq_load_masked``
+     - The same with 60% of the loads masked, a tenth of those all-masked.
+     - The same.
+   * - ``lsq_load_faults``
+     - 9 loads per context (12 on the small build). A third fault on the
+       window or alignment at a random element past the first third of vl
+       (unit-stride and strided loads run into the window's bound, gathers
+       get one index past it or misaligned), and a third get SLVERR on the
+       line of a random active element. The younger loads are sent again
+       after each trap.
+     - Each faulting load traps at its first faulting element with its
+       cause, and the elements below it are delivered.
+   * - ``lsq_load_stale``
+     - The stimulus of ``lsq_load_faults``.
+     - A write of a flushed epoch reaches a lane group only while the queue
+       raises the context's stale output, or within three cycles of the
+       flush. The other tests count these writes without failing.
+   * - ``lsq_load_flush``
+     - Context 0 sends 12 ``vle64.v`` at LMUL 8, issued early, with rename
+       held and 250 to 300 cycles of latency. After 200 cycles the context
+       is flushed with the reads still on AXI, memory changes under them,
+       and the same loads are sent again.
+     - No port passes the context's minimum plus cap less the early-load
+       reserve, and one port reaches it both before and after the flush
+       while every port gets more than half of it after the flush, so the
+       dropped trackers came back. No write of the flushed epoch reaches a
+       lane group, and the loads return the new memory.
+
+Both testbenches pass on both builds in Verilator and in the simulator,
+except for two tests of the load path that fail on both builds in both
+simulators and are listed as known issues:
+
+* ``lsq_load_masked``: the queue writes masked-off elements to the lane
+  groups. In a masked ``vle64.v`` on context 2 (LMUL 4, vl 102, vstart 0,
+  seed 1) whose elements 2 and 3 are masked off, the write of row 0 of the
+  first micro-op to lane group 0 has every half enabled, while the post of
+  that row gives ``00001111``. A write must enable only the halves that the
+  post then reports.
+* ``lsq_load_stale``: after a trap, lane group writes of the flushed epoch
+  still arrive five and six cycles after the flush while the context's
+  stale output is low.
+
+Every trap of ``lsq_load_faults`` comes at the expected element with the
+expected cause on both builds. In ``lsq_load_flush`` the context's stale
+output stays low for about 120 cycles while dropped reads of the flushed
+epoch are still on AXI. The guides allow that, because a dropped tracker
+discards its data.
+
+The guides do not say how ``lsq_rs_idx_free`` counts. The testbench takes
+each cycle in which it is high as one index slot returned, starts every
+context with ``IdxJobSlots`` slots, and gives a context all of them back at
+its flush. A write, post or report of a flushed epoch is accepted only while
+the queue raises the context's stale output or within three cycles of the
+flush. Requests of one context reach the ports in program order, so a port
+can stop short of the early-load limit behind a request of the other port.
+
 Isolation tests
 ---------------
 
@@ -250,6 +383,10 @@ and fails when the target is missed.
      - ``perf_isolation``
      - 80 cycles fixed, no backpressure
      - 99th percentile over unloaded latency, against 1.5
+   * - ``make coalescing``
+     - ``mem_coalescing``
+     - 80 cycles fixed, no backpressure
+     - Gather requests over distinct 64-byte lines per group, against 1.05
 
 **Throughput.** Context 0 runs ``vsetvli`` at SEW 64, LMUL 8 and VLMAX
 (512 elements), loads a multiplier into v24 and an accumulator into v16, and
@@ -291,6 +428,18 @@ measured, which counts as a miss. ``make isolation`` then runs the same
 measurement with strided loads of a 448-byte stride (one line per element)
 in place of the gathers, and reports it without a target.
 
+**Coalescing.** ``dv/tests/gen_csr_streams.py`` writes three CSR index
+streams (1,024 rows with a band of 8, 1,024 rows with a band of 32 and 512
+rows with a band of 128, 30,384 indices in all), in which 30% of the column
+indices fall at random off the band. Context 0 gathers a vector ``x`` through
+them with ``vluxei64.v`` at SEW 64 and LMUL 8, 512 indices an instruction,
+and stores each result. Each aligned group of 16 indices is one sorter
+group, so the test adds up the distinct 64-byte lines of every group and
+counts the ARs that fall in ``x``. The figure is the AR count over the line
+count. Because one AR can carry two adjacent lines of a chunk, the test
+also prints the beats over the line count, which shows lines that were
+fetched twice.
+
 Results
 ~~~~~~~
 
@@ -328,6 +477,10 @@ Large build, seed 1, in Verilator.
      - Victim median 14,071 cycles and 99th percentile at least 98,768 over
        the 5 loads that finished within the budget, against 136 unloaded
      - No target
+   * - Coalescing
+     - 0.800 requests per distinct line, 16,547 ARs for 20,674 lines in
+       1,899 groups
+     - Met
    * - Mixed, SEW 32 loop on contexts 0 and 2 against SEW 64 on 1 and 3
      - Shares 0.209, 0.104, 0.416 and 0.271
      - No target
