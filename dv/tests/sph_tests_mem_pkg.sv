@@ -1409,6 +1409,7 @@ package sph_tests_mem_pkg;
     longint unsigned x_bytes;
     longint unsigned lines_touched = 0;
     longint unsigned gather_reads = 0;
+    longint unsigned gather_beats = 0;
     longint unsigned groups = 0;
     bit counting = 0;
 
@@ -1474,8 +1475,10 @@ package sph_tests_mem_pkg;
         for (int p = 0; p < NumPorts; p++) begin
           if (vif.rst_n === 1'b1 && vif.vpu_mem_ar_valid[p] === 1'b1 &&
               vif.mem_vpu_ar_ready[p] === 1'b1 && vif.vpu_mem_ar[p].addr >= x_addr &&
-              vif.vpu_mem_ar[p].addr < x_addr + x_bytes)
+              vif.vpu_mem_ar[p].addr < x_addr + x_bytes) begin
             gather_reads++;
+            gather_beats += vif.vpu_mem_ar[p].len + 1;
+          end
         end
       end
     endtask
@@ -1495,6 +1498,13 @@ package sph_tests_mem_pkg;
                        lines_touched,
                        groups,
                        ratio
+                       ));
+
+      // Beats show lines fetched twice, which two-line bursts hide from the request count
+      sph_tb_log::info($sformatf(
+                       "coalescing: %0d beats, %.3f per distinct line",
+                       gather_beats,
+                       real'(gather_beats) / real'(lines_touched)
                        ));
       if (ratio > 1.05) sph_tb_log::fail($sformatf("coalescing ratio %.3f above 1.05", ratio));
     endtask
