@@ -479,7 +479,7 @@ Large build, seed 1, in Verilator.
      - No target
    * - Coalescing
      - 0.800 requests per distinct line, 16,547 ARs for 20,674 lines in
-       1,899 groups
+       1,899 groups. The ARs carry 20,674 beats, one per distinct line
      - Met
    * - Mixed, SEW 32 loop on contexts 0 and 2 against SEW 64 on 1 and 3
      - Shares 0.209, 0.104, 0.416 and 0.271
