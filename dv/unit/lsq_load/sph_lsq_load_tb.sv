@@ -1129,7 +1129,6 @@ module sph_lsq_load_tb;
 
   // Reservation stations: index rows of one micro-op at a time, all lane groups together
   int index_turn = 0;
-  int idx_mode = 1;
 
   // Count index slots freed by the queue
   always @(posedge clk) begin
@@ -1145,8 +1144,7 @@ module sph_lsq_load_tb;
       for (int n = 0; n < NumCtx && index_job == null; n++) begin
         int c = (index_turn + n) % NumCtx;
         if (index_q[c].size() == 0 || index_started[c] + 3 > cycle) continue;
-        if (idx_mode == 0 && !idx_free[c]) continue;
-        if (idx_mode == 1 && idx_credit[c] == 0) continue;
+        if (idx_credit[c] == 0) continue;
         if (index_q[c][0].dispatched_at + 1 >= cycle) continue;
         index_job  = index_q[c].pop_front();
         index_step = 0;
@@ -1391,7 +1389,6 @@ module sph_lsq_load_tb;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     void'($value$plusargs("test=%s", test_name));
     verbose = $test$plusargs("verbose");
-    void'($value$plusargs("idx_mode=%d", idx_mode));
     foreach (idx_credit[c]) idx_credit[c] = IdxJobSlots;
     rst_n = 1'b0;
     cfg   = '0;
