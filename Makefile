@@ -26,7 +26,7 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall lint/verilator.vlt --top-module
 VERILATOR_TB := $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal \
 	-Wno-lint -Wno-style --top-module sph_tb -CFLAGS -O1 -x-assign unique -x-initial unique
 
-.PHONY: all ci lint lint-format test test-header test-fpu test-store test-lane-group test-verilator test-sim elab coverage clean coalescing \
+.PHONY: all ci lint lint-format test test-header test-fpu test-store test-lane-group test-isc test-lsq-load test-verilator test-sim elab coverage clean coalescing \
 	$(addprefix test-verilator-,$(BUILDS)) $(addprefix test-sim-,$(BUILDS)) $(addprefix lint-,$(BUILDS)) \
 	$(addprefix elab-,$(BUILDS))
 
@@ -64,7 +64,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	$(ELAB_CMD) $(ELAB_MODELS_FLAG) $(shell cat $(MODELS_F)) -f $(RTL_$*)
 
 # Self-checking tests in Verilator and in the simulator, both builds
-test: test-header test-fpu test-store test-lane-group test-verilator test-sim
+test: test-header test-fpu test-store test-lane-group test-isc test-lsq-load test-verilator test-sim
 
 # FP units against SoftFloat vectors
 FPU_TB_F := dv/unit/fpu/sph_fpu_tb.f
@@ -139,6 +139,36 @@ $(addprefix test-lane-group-,$(BUILDS)): test-lane-group-%: $(LG_VECTORS)/fma.ve
 	    $(DEFINE_$*) -f $(LG_TB_F) +test={test} +seed={seed} +vectors=$(LG_VECTORS)" || status=1; \
 	exit $$status
 
+# Sorter and load path against their own models, both builds, both simulators
+UNIT_SEEDS ?= 1
+UNIT_TOP_isc := sph_isc_tb
+UNIT_TOP_lsq_load := sph_lsq_load_tb
+VERILATOR_UNIT := $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint \
+	-Wno-style -CFLAGS -O1 -x-assign unique -x-initial unique
+
+test-isc: $(addprefix test-unit-isc-,$(BUILDS))
+
+test-lsq-load: $(addprefix test-unit-lsq_load-,$(BUILDS))
+
+test-unit-%: UNIT = $(word 1,$(subst -, ,$*))
+test-unit-%: UNIT_BUILD = $(word 2,$(subst -, ,$*))
+test-unit-%:
+	@mkdir -p $(BUILD)/$*
+	@status=0; \
+	$(PYTHON) dv/run_tests.py --label $*-verilator --list dv/unit/$(UNIT)/list.txt --known $(KNOWN) \
+	  --seeds $(UNIT_SEEDS) --jobs $(JOBS) --log-dir $(BUILD)/$*/verilator_logs \
+	  --summary $(BUILD)/results/$*-verilator.txt \
+	  --build "$(VERILATOR_UNIT) $(DEFINE_$(UNIT_BUILD)) --top-module $(UNIT_TOP_$(UNIT)) \
+	    -Mdir $(BUILD)/$*/verilator -o sim -f dv/unit/$(UNIT)/$(UNIT_TOP_$(UNIT)).f" \
+	  --run "$(BUILD)/$*/verilator/sim +test={test} +seed={seed} \
+	    +verilator+rand+reset+2 +verilator+seed+{seed}" || status=1; \
+	$(PYTHON) dv/run_tests.py --label $*-sim --list dv/unit/$(UNIT)/list.txt --known $(KNOWN) \
+	  --seeds $(UNIT_SEEDS) --jobs $(JOBS) --log-dir $(BUILD)/$*/sim_logs \
+	  --summary $(BUILD)/results/$*-sim.txt --build "true" \
+	  --run "$(call SIM_UNIT_RUN,$(UNIT_TOP_$(UNIT)),{seed},$(BUILD)/$*/cache) \
+	    $(DEFINE_$(UNIT_BUILD)) -f dv/unit/$(UNIT)/$(UNIT_TOP_$(UNIT)).f +test={test} +seed={seed}" \
+	  || status=1; exit $$status
+
 # Register header against the register table
 test-header:
 	$(PYTHON) dv/tests/check_regs_header.py
@@ -167,14 +197,14 @@ $(addprefix test-sim-,$(BUILDS)): test-sim-%:
 COALESCING_DIR := $(BUILD)/coalescing
 
 coalescing:
-	@mkdir -p $(COALESCING_DIR)
+	@mkdir -p $(COALESCING_DIR)/obj
 	$(PYTHON) dv/tests/gen_csr_streams.py --out $(COALESCING_DIR)/streams.hex
 	@echo mem_coalescing > $(COALESCING_DIR)/list.txt
 	@$(PYTHON) dv/run_tests.py --label coalescing --list $(COALESCING_DIR)/list.txt --seeds 1 --jobs 1 \
 	  --log-dir $(COALESCING_DIR) --timeout 3600 \
-	  --build "$(VERILATOR_TB) -Mdir $(BUILD)/verilator_large/obj -o sim \
+	  --build "$(VERILATOR_TB) -Mdir $(COALESCING_DIR)/obj -o sim \
 	    -f $(RTL_large) -f $(CHECK_F) -f $(MODELS_F) -f $(TB_F) $(TB_C)" \
-	  --run "$(BUILD)/verilator_large/obj/sim +test={test} +seed={seed} \
+	  --run "$(COALESCING_DIR)/obj/sim +test={test} +seed={seed} \
 	    +csr_file=$(abspath $(COALESCING_DIR))/streams.hex"; \
 	status=$$?; grep -h "coalescing:" $(COALESCING_DIR)/mem_coalescing.seed1.log; exit $$status
 
