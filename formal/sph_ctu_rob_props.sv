@@ -57,7 +57,8 @@ module sph_ctu_rob_props
       (lsq_rob_done_i.ctx == ctx_i) && (lsq_rob_done_i.epoch == rob_all_epoch_o);
   assign head_entry = entry_q[head_q];
   assign fault_commit = rob_all_commit_o.valid && fault_q[head_q];
-  assign resp_push = (rob_all_commit_o.valid && rob_all_commit_o.last && !fault_commit) || flush_en;
+  assign resp_push = (rob_all_commit_o.valid && rob_all_commit_o.last && !fault_commit &&
+      !(head_entry.fof && !head_entry.vset)) || flush_en;
   assign resp_pop = rob_core_cmpl_valid_o && core_rob_cmpl_ready_i;
   assign push_tag = fault_pend_q ? trap_tag_q : head_entry.tag;
 

@@ -49,6 +49,7 @@ module sph_ctu_rob
     logic store;
     logic mem;
     logic vset;
+    logic fof;
     vtype_t vtype;
     logic vill;
     vl_t vl;
@@ -150,6 +151,7 @@ module sph_ctu_rob
         store: issue_rob_alloc_i.store,
         mem: issue_rob_alloc_i.mem,
         vset: issue_rob_alloc_i.vset,
+        fof: issue_rob_alloc_i.fof,
         vtype: issue_rob_alloc_i.vtype,
         vill: issue_rob_alloc_i.vill,
         vl: issue_rob_alloc_i.vl,
@@ -334,7 +336,14 @@ module sph_ctu_rob
   end
 
   // Accrue flags and store errors between responses
-  assign resp_push = (commit_en && head_info.last && !fault_commit) || flush_en;
+  // The micro-ops of a fault-only-first load send no response. The vset entry that decode
+  // appends once the load's lines are in sends it, with the new vl when the load cut vl.
+  logic resp_held;
+  logic fof_trim;
+
+  assign resp_held = head_info.fof && !head_info.vset;
+  assign fof_trim = head_info.fof && head_info.vset && (head_info.vl != vl_q);
+  assign resp_push = (commit_en && head_info.last && !fault_commit && !resp_held) || flush_en;
   assign store_err_hit = lsq_rob_store_err_i.valid && (lsq_rob_store_err_i.ctx == ctx_i);
   assign fflags_acc_en = resp_push || commit_en;
   assign fflags_acc_d = resp_push ? '0 : (fflags_acc_q | head_state.fflags);
@@ -375,6 +384,8 @@ module sph_ctu_rob
     end else begin
       resp_new.scalar = head_state.scalar;
       resp_new.fflags = fflags_acc_q | head_state.fflags;
+      resp_new.vl_valid = fof_trim;
+      resp_new.vl = fof_trim ? head_info.vl : '0;
     end
   end
 

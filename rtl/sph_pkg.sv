@@ -477,6 +477,7 @@ package sph_pkg;
     logic trap;
     cause_t cause;
     logic vset;
+    logic fof;
     vtype_t vtype;
     logic vill;
     vl_t vl;

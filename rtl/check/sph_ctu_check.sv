@@ -37,6 +37,7 @@ module sph_ctu_check
   logic [NumCtx-1:0][CountW-1:0] count_q;
   logic [NumCtx-1:0][RobEntries-1:0] trap_q;
   logic [NumCtx-1:0][RobEntries-1:0] fault_q;
+  logic [NumCtx-1:0][RobEntries-1:0] held_q;
   logic [NumCtx-1:0] fault_pend_q;
   logic [NumCtx-1:0] fault_commit;
   logic [NumCtx-1:0][1:0] pending_q;
@@ -71,8 +72,8 @@ module sph_ctu_check
       fault_hit[c] = lsq_ctu_done_i.valid && lsq_ctu_done_i.fault &&
           (lsq_ctu_done_i.ctx == ctx_t'(c)) && (lsq_ctu_done_i.epoch == ctu_all_epoch_o[c]);
       fault_commit[c] = ctu_all_commit_o[c].valid && fault_q[c][head_q[c]];
-      resp_push[c] = (ctu_all_commit_o[c].valid && ctu_all_commit_o[c].last && !fault_commit[c]) ||
-          flush_hit[c];
+      resp_push[c] = (ctu_all_commit_o[c].valid && ctu_all_commit_o[c].last && !fault_commit[c] &&
+          !held_q[c][head_q[c]]) || flush_hit[c];
       resp_pop[c] = ctu_core_cmpl_valid_o[c] && core_ctu_cmpl_ready_i[c];
     end
   end
@@ -84,6 +85,7 @@ module sph_ctu_check
       count_q   <= '0;
       trap_q    <= '0;
       fault_q   <= '0;
+      held_q    <= '0;
       fault_pend_q <= '0;
       pending_q <= '0;
       lg_wait_q <= '0;
@@ -110,6 +112,8 @@ module sph_ctu_check
         if (alloc_hit[c]) begin
           trap_q[c][head_q[c]+rob_idx_t'(count_q[c])] <= issue_ctu_alloc_i.trap;
           fault_q[c][head_q[c]+rob_idx_t'(count_q[c])] <= 1'b0;
+          held_q[c][head_q[c]+rob_idx_t'(count_q[c])] <=
+              issue_ctu_alloc_i.fof && !issue_ctu_alloc_i.vset;
           lg_wait_q[c][head_q[c]+rob_idx_t'(count_q[c])] <=
               issue_ctu_alloc_i.wait_lg ? LgCntW'(NumLg) : '0;
           lsq_wait_q[c][head_q[c]+rob_idx_t'(count_q[c])] <= issue_ctu_alloc_i.wait_lsq;
