@@ -209,6 +209,11 @@ module sph_lsq
   row_post_t [NumLg-1:0] post_q;
   store_err_t store_err_q;
 
+  // Fault-only-first results
+  logic [NumCtx-1:0] fof_valid;
+  logic [NumCtx-1:0] fof_trap;
+  vl_t [NumCtx-1:0] fof_vl;
+
   logic [NumCtx-1:0][NumPorts-1:0] burst_dec;
   moq_idx_t [NumPorts-1:0] burst_dec_moq;
 
@@ -284,7 +289,10 @@ module sph_lsq
         .rpt_done_o      (rpt_done[c]),
         .rpt_done_data_o (rpt_done_data[c]),
         .rpt_post_data_o (rpt_post_data[c]),
-        .rpt_grant_i     (rpt_grant[c])
+        .rpt_grant_i     (rpt_grant[c]),
+        .fof_valid_o     (fof_valid[c]),
+        .fof_trap_o      (fof_trap[c]),
+        .fof_vl_o        (fof_vl[c])
     );
 
     sph_lsq_rdmask u_rdmask (
@@ -666,8 +674,62 @@ module sph_lsq
     end
   end
 
-  // Fault-only-first loads are not built yet
-  assign lsq_issue_fof_o = '0;
+  // Hold each context's fault-only-first result until decode is sent it
+  // Decode holds a context behind its fault-only-first load, so a context has at most one result.
+  logic [NumCtx-1:0] fof_pend_q;
+  logic [NumCtx-1:0] fof_trap_q;
+  vl_t [NumCtx-1:0] fof_vl_q;
+  logic [NumCtx-1:0] fof_send;
+  fof_done_t fof_q;
+
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    fof_send = '0;
+    for (int c = 0; c < NumCtx; c++) begin
+      if (!found && fof_pend_q[c] && !ctx_flush[c]) begin
+        fof_send[c] = 1'b1;
+        found = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fof_pend_q <= '0;
+      fof_trap_q <= '0;
+      fof_vl_q   <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        if (ctx_flush[c] || fof_send[c]) begin
+          fof_pend_q[c] <= 1'b0;
+        end else if (fof_valid[c]) begin
+          fof_pend_q[c] <= 1'b1;
+          fof_trap_q[c] <= fof_trap[c];
+          fof_vl_q[c]   <= fof_vl[c];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fof_q <= '0;
+    end else begin
+      fof_q <= '0;
+      for (int c = 0; c < NumCtx; c++) begin
+        if (fof_send[c]) begin
+          fof_q.valid <= 1'b1;
+          fof_q.ctx <= ctx_t'(c);
+          fof_q.trap <= fof_trap_q[c];
+          fof_q.vl <= fof_vl_q[c];
+        end
+      end
+    end
+  end
+
+  assign lsq_issue_fof_o = fof_q;
+
   // Work of an older epoch held for the context
   // A flush drops every uncommitted load and store of the context at once, and dropped reads
   // still on AXI are matched by tracker, never by epoch, so nothing here outlives a flush.

@@ -87,7 +87,12 @@ module sph_lsq_moq
     output logic                  rpt_done_o,
     output lsq_done_t             rpt_done_data_o,
     output row_post_t [NumLg-1:0] rpt_post_data_o,
-    input  logic                  rpt_grant_i
+    input  logic                  rpt_grant_i,
+
+    // Fault-only-first result
+    output logic fof_valid_o,
+    output logic fof_trap_o,
+    output vl_t  fof_vl_o
 );
 
   localparam int N = MoqEntries;
@@ -348,7 +353,8 @@ module sph_lsq_moq
         ((ag_ptr_i == wk_q) && ag_busy_i && (ag_uop_i > wk_uop_q));
     fe = (bus_fault_q[wk_idx] < wf_q[wk_idx]) ? bus_fault_q[wk_idx] : wf_q[wk_idx];
     wk_fault_elem = fe;
-    wk_fault = (fe < wk_desc.vl) && ((VlW + 1)'(fe) >= uop_lo) && ((VlW + 1)'(fe) < uop_hi);
+    wk_fault = (fe < wk_desc.vl) && ((VlW + 1)'(fe) >= uop_lo) && ((VlW + 1)'(fe) < uop_hi)
+        && !(wk_desc.fof && (fe != '0));
     if (wk_desc.store) begin
       wk_cause = wf_mis_q[wk_idx] ? CauseStoreMisaligned : CauseStoreAccess;
     end else if (bus_fault_q[wk_idx] < wf_q[wk_idx]) begin
@@ -416,6 +422,17 @@ module sph_lsq_moq
   end
 
   assign wk_emit = rpt_valid_o && rpt_grant_i;
+
+  // Give decode the new vl as the walker leaves a fault-only-first load
+  // The walker reaches the last micro-op only after every line of the earlier ones is in, and
+  // leaves it after its own lines, so the lowest fault is final by then.
+  logic wk_leave;
+
+  assign wk_leave = !flush_i && wk_last_uop && (((wk_state_q == WkUop) && !wk_live)
+      || ((wk_state_q == WkPost) && wk_emit && (wk_row_q == row_t'(RowsPerReg - 1))));
+  assign fof_valid_o = wk_leave && !wk_desc.store && wk_desc.fof;
+  assign fof_trap_o = (wk_fault_elem == '0) && (wk_fault_elem < wk_desc.vl);
+  assign fof_vl_o = (wk_fault_elem < wk_desc.vl) ? wk_fault_elem : wk_desc.vl;
 
   // Look up load state for the return crossbar
   always_comb begin
