@@ -1,6 +1,7 @@
 rtl/check/sph_isc_check.sv
 rtl/check/sph_xlu_check.sv
 rtl/check/sph_issue_check.sv
+rtl/check/sph_issue_ctx_check.sv
 rtl/check/sph_ctu_check.sv
 rtl/check/sph_cfg_check.sv
 rtl/check/sph_lane_group_check.sv

@@ -57,10 +57,12 @@ module sph_issue
   logic [NumCtx-1:0] crack_take;
 
   logic [NumCtx-1:0] flush_here;
+  logic [NumCtx-1:0] fof_here;
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       flush_here[c] = ctu_all_flush_i.valid && (ctu_all_flush_i.ctx == ctx_t'(c));
+      fof_here[c]   = lsq_issue_fof_i.valid && (lsq_issue_fof_i.ctx == ctx_t'(c));
     end
   end
 
@@ -87,6 +89,9 @@ module sph_issue
         .desc_o               (issue_lsq_desc_o[c]),
         .desc_ready_i         (lsq_issue_desc_ready_i[c]),
         .moq_tail_i           (lsq_issue_moq_tail_i[c]),
+        .fof_valid_i          (fof_here[c]),
+        .fof_trap_i           (lsq_issue_fof_i.trap),
+        .fof_vl_i             (lsq_issue_fof_i.vl),
         .crack_valid_o        (crack_valid[c]),
         .crack_o              (crack[c]),
         .crack_take_i         (crack_take[c])
@@ -121,10 +126,5 @@ module sph_issue
       .xlu_issue_ready_i     (xlu_issue_ready_i),
       .issue_cfg_stall_o     (issue_cfg_stall_o)
   );
-
-  // Unused while decode treats fault-only-first loads as illegal
-  logic fof_unused;
-
-  assign fof_unused = ^lsq_issue_fof_i;
 
 endmodule

@@ -33,6 +33,11 @@ module sph_issue_ctx
     input  logic      desc_ready_i,
     input  moq_idx_t  moq_tail_i,
 
+    // Fault-only-first result
+    input logic fof_valid_i,
+    input logic fof_trap_i,
+    input vl_t  fof_vl_i,
+
     // Cracked micro-op to rename
     output logic       crack_valid_o,
     output crack_uop_t crack_o,
@@ -48,6 +53,8 @@ module sph_issue_ctx
   vl_t vl_q;
   vl_t vstart_q;
   logic trap_wait_q;
+  logic fof_wait_q;
+  logic fof_end;
 
   // Decode
   iq_entry_t dec_entry;
@@ -86,7 +93,7 @@ module sph_issue_ctx
   logic accept;
 
   assign iq_room = (iq_count_q != IqCntW'(IqEntries));
-  assign issue_core_ready_o = enable_i && iq_room && !trap_wait_q && !flush_i &&
+  assign issue_core_ready_o = enable_i && iq_room && !trap_wait_q && !fof_wait_q && !flush_i &&
       (!dec_mem_opcode || desc_ready_i);
   assign accept = core_issue_valid_i && issue_core_ready_o;
 
@@ -108,12 +115,17 @@ module sph_issue_ctx
   vl_t vstart_d;
 
   always_comb begin
-    state_en = flush_i || (accept && dec_vset);
+    state_en = flush_i || (accept && dec_vset) || fof_end;
     vtype_d = dec_vset_vtype;
     vill_d = dec_vset_vill;
     vl_d = dec_vset_vl;
     vstart_en = flush_i || (accept && dec_vstart_we);
     vstart_d = dec_vstart;
+    if (fof_end) begin
+      vtype_d = vtype_q;
+      vill_d  = vill_q;
+      vl_d    = fof_vl_i;
+    end
     if (flush_i) begin
       vtype_d = flush_vtype_i;
       vill_d = flush_vill_i;
@@ -155,6 +167,48 @@ module sph_issue_ctx
     end
   end
 
+  // Hold issue behind a fault-only-first load until every line has returned or been cut
+  // An element-0 fault keeps the hold until the trap's flush, so nothing younger is decoded with
+  // a vl that the trap will restore.
+  logic fof_start;
+  logic fof_wait_en;
+  logic [CoreTagW-1:0] fof_tag_q;
+
+  assign fof_start = accept && dec_entry.fof;
+  assign fof_end = fof_valid_i && fof_wait_q && !fof_trap_i && !flush_i;
+  assign fof_wait_en = flush_i || fof_start || fof_end;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fof_wait_q <= 1'b0;
+    end else if (fof_wait_en) begin
+      fof_wait_q <= fof_start;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fof_start) begin
+      fof_tag_q <= core_issue_i.tag;
+    end
+  end
+
+  // Close the load with a vset entry that commits the new vl and sends the response
+  iq_entry_t fof_entry;
+
+  always_comb begin
+    fof_entry = '0;
+    fof_entry.kind = KindSingle;
+    fof_entry.op = OpVset;
+    fof_entry.fu = FuNone;
+    fof_entry.tag = fof_tag_q;
+    fof_entry.vset = 1'b1;
+    fof_entry.fof = 1'b1;
+    fof_entry.vtype = vtype_q;
+    fof_entry.vill = vill_q;
+    fof_entry.vl = fof_vl_i;
+    fof_entry.vstart = vstart_q;
+  end
+
   // Return vl of vset in the next cycle
   logic vl_out_en;
   logic vl_valid_q;
@@ -185,20 +239,24 @@ module sph_issue_ctx
   iq_entry_t [IqEntries-1:0] iq_q;
   logic [IqIdxW-1:0] iq_head_q;
   logic [IqIdxW-1:0] iq_tail_q;
+  logic iq_push;
   logic iq_pop;
   logic iq_ptr_en;
   logic [IqCntW-1:0] iq_count_d;
 
+  // The load has left the queue by the time its result comes, so the closing entry has room
+  assign iq_push = accept || fof_end;
+
   always_ff @(posedge clk_i) begin
-    if (accept) begin
-      iq_q[iq_tail_q] <= dec_entry;
+    if (iq_push) begin
+      iq_q[iq_tail_q] <= fof_end ? fof_entry : dec_entry;
     end
   end
 
-  assign iq_ptr_en = flush_i || accept || iq_pop;
+  assign iq_ptr_en = flush_i || iq_push || iq_pop;
 
   always_comb begin
-    iq_count_d = iq_count_q + IqCntW'(accept) - IqCntW'(iq_pop);
+    iq_count_d = iq_count_q + IqCntW'(iq_push) - IqCntW'(iq_pop);
     if (flush_i) begin
       iq_count_d = '0;
     end
@@ -216,7 +274,7 @@ module sph_issue_ctx
         iq_tail_q <= '0;
       end else begin
         iq_head_q <= iq_head_q + IqIdxW'(iq_pop);
-        iq_tail_q <= iq_tail_q + IqIdxW'(accept);
+        iq_tail_q <= iq_tail_q + IqIdxW'(iq_push);
       end
     end
   end
@@ -302,6 +360,7 @@ module sph_issue_ctx
     crack_d.tag = head.tag;
     crack_d.trap = head.trap;
     crack_d.vset = head.vset;
+    crack_d.fof = head.fof;
     crack_d.vtype = head.vtype;
     crack_d.vill = head.vill;
     crack_d.vl = head.vl;

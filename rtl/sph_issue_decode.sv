@@ -767,12 +767,17 @@ module sph_issue_decode
   assign whole_log = (insn[31:29] == 3'd7) ? 2'd3 : ((insn[31:29] == 3'd3) ? 2'd2 : insn[30:29]);
   assign whole_vl = vl_t'((Vlen / 32) >> mem_eew64) << whole_log;
 
+  // Fault-only-first loads are unit-stride loads with lumop 10000
+  logic mem_fof;
+  assign mem_fof = mem_load && (insn[27:26] == 2'b00) && (field_vs2 == 5'b10000);
+
   // Take unit-stride, strided and indexed accesses
   // A masked load must not write v0. Clearing StoreFormsLegal leaves only unmasked unit-stride
   // stores legal.
   localparam bit StoreFormsLegal = 1'b1;
   logic mem_form_any;
-  assign mem_form_any = ((insn[27:26] == 2'b00) && (field_vs2 == '0)) || mem_strided || mem_indexed;
+  assign mem_form_any = ((insn[27:26] == 2'b00) && (field_vs2 == '0)) || mem_fof || mem_strided
+      || mem_indexed;
   assign mem_form_ok = (insn[31:28] == '0) && mem_form_any && (mem_load ? (vm || (field_vd != '0))
       : ((vm && (insn[27:26] == 2'b00)) || StoreFormsLegal));
 
@@ -1024,6 +1029,7 @@ module sph_issue_decode
       entry_o.idx_valid = mem_indexed;
       entry_o.idx64 = mem_eew64;
       entry_o.masked = !vm;
+      entry_o.fof = mem_fof && !body_empty;
     end else if (fence_hit) begin
       entry_o.kind = KindFence;
       entry_o.op   = OpFence;
@@ -1078,6 +1084,7 @@ module sph_issue_decode
       desc_o.vstart = vstart_i;
       desc_o.nregs = 4'(4'd1 << (mem_whole ? whole_log : mem_emul_log));
       desc_o.early = mem_load && !mem_indexed && vm;
+      desc_o.fof = mem_fof;
     end
   end
 

@@ -379,6 +379,7 @@ module sph_issue_rename
     alloc_d.trap = sel.trap;
     alloc_d.cause = sel.trap ? CauseIllegal : '0;
     alloc_d.vset = sel.vset;
+    alloc_d.fof = sel.fof;
     alloc_d.vtype = sel.vtype;
     alloc_d.vill = sel.vill;
     alloc_d.vl = sel.vl;
