@@ -1500,6 +1500,160 @@ package sph_tests_mem_pkg;
     endtask
   endclass
 
+  // Fault-only-first loads cut by the window inside a row, each used by a dependent vadd
+  class sph_test_fof_window_add extends sph_mem_test;
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    // A fault element past the first row and off every row boundary
+    static function int off_row_elem(int sew, longint unsigned vl);
+      int row = NumLanes * 64 / sew;
+      int fault;
+      do fault = $urandom_range(int'(vl) - 1, row + 1); while (fault % row == 0);
+      return fault;
+    endfunction
+
+    virtual function void build();
+      longint unsigned base = ctx_base(0);
+      longint unsigned bound = base + 64'hC_0000;
+      longint unsigned mask_addr = base + IndexArea - 64'h1000;
+      int sews[4] = '{64, 32, 32, 64};
+      int lmuls[4] = '{4, 8, 2, 8};
+      bit masked[4] = '{0, 1, 0, 1};
+      use_ctx(0, base, bound);
+      set_latency(40, 200);
+      preload_bytes(bound - 64'h1_0000, 64'h1_0000);
+      preload_bytes(mask_addr, Vlen / 8);
+      add_register_init(0);
+
+      foreach (sews[k]) begin
+        longint unsigned vl = vlmax(sews[k], lmuls[k]);
+        int fault = off_row_elem(sews[k], vl);
+        string form = masked[k] ? "masked" : "unmasked";
+        sph_tb_log::info($sformatf(
+                         "%s vle%0dff at LMUL %0d, window fault at element %0d of %0d",
+                         form,
+                         sews[k],
+                         lmuls[k],
+                         fault,
+                         vl
+                         ));
+
+        // Set the mask bit of the fault element so that the cut stays off the row boundary
+        if (masked[k]) begin
+          preload8(mask_addr + fault / 8, mem.read(mask_addr + fault / 8
+                   ) | byte'(1 << (fault % 8)));
+          add(0, rvv::vsetvli(5, 10, 64, 1), vlmax(64, 1));
+          add(0, rvv::vle(64, 0, 11), mask_addr);
+        end
+
+        // Load, add on the trimmed vl, read vl and store the sum at that vl
+        add(0, rvv::vsetvli(5, 10, sews[k], lmuls[k]), vl);
+        add(0, rvv::vleff(sews[k], DataReg, 11, !masked[k]), bound - fault * (sews[k] / 8));
+        add(0, rvv::vadd_vv(IndexReg, DataReg, StoreReg));
+        add(0, rvv::csrr(6, CsrVl));
+        add(0, rvv::vse(sews[k], IndexReg, 11), take_out(0, group_bytes(lmuls[k])));
+
+        // Store both groups whole, so that their tails are compared
+        add_group_store(0, DataReg, sews[k], lmuls[k]);
+        add_group_store(0, IndexReg, sews[k], lmuls[k]);
+      end
+      add_dump(0, base + OutArea - dump_bytes());
+    endfunction
+  endclass
+
+  // Fault-only-first loads on context 0 while context 1 keeps loading
+  class sph_test_fof_two_ctx extends sph_mem_test;
+    localparam int FofLoads = 6;
+    localparam int OtherLoads = 400;
+    int fof_index[$];
+
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    virtual function void build();
+      longint unsigned base0 = ctx_base(0);
+      longint unsigned bound0 = base0 + 64'hC_0000;
+      longint unsigned base1 = ctx_base(1);
+      longint unsigned src0 = bound0 - 64'h1_0000;
+      longint unsigned src1 = base1 + TableArea;
+      longint unsigned vl = vlmax(64, 8);
+      use_ctx(0, base0, bound0);
+      use_ctx(1, base1, base1 + WinSize);
+      set_latency(80, 160);
+      preload_bytes(src0, 64'h1_0000);
+      preload_bytes(src1, 64'h1_0000);
+
+      // Context 0: loads cut by the window, by a read error or not at all
+      for (int k = 0; k < FofLoads; k++) begin
+        longint unsigned start;
+        if (k % 3 == 0) begin
+          int fault = $urandom_range(int'(vl) - 1, 1);
+          start = bound0 - fault * 8;
+          sph_tb_log::info($sformatf(
+                           "context 0: vle64ff #%0d, window fault at element %0d", k, fault));
+        end else if (k % 3 == 1) begin
+          int fault = $urandom_range(int'(vl) - 1, 8);
+          start = src0 + k * group_bytes(8);
+          add_read_error((start + fault * 8) & ~64'(LineBytes - 1), AxiRespSlverr);
+          sph_tb_log::info($sformatf("context 0: vle64ff #%0d, SLVERR at element %0d", k, fault));
+        end else begin
+          start = src0 + k * group_bytes(8);
+          sph_tb_log::info($sformatf("context 0: vle64ff #%0d, no fault", k));
+        end
+        add(0, rvv::vsetvli(5, 10, 64, 8), vl);
+        fof_index.push_back(cores[0].prog.size());
+        add(0, rvv::vleff(64, DataReg, 11), start);
+        add(0, rvv::vadd_vv(IndexReg, DataReg, DataReg));
+        add(0, rvv::vse(64, IndexReg, 11), take_out(0, group_bytes(8)));
+      end
+
+      // Context 1: a long stream of loads, with a store now and then
+      add(1, rvv::vsetvli(5, 10, 64, 1), vlmax(64, 1));
+      for (int k = 0; k < OtherLoads; k++) begin
+        add(1, rvv::vle(64, DataReg + k % 8, 11), src1 + (k % 16) * group_bytes(1));
+        if (k % 16 == 15) add(1, rvv::vse(64, DataReg, 11), take_out(1, group_bytes(1)));
+      end
+    endfunction
+
+    function int count_in(longint unsigned cycles[int], longint unsigned first,
+                          longint unsigned last);
+      int count = 0;
+      foreach (cycles[i]) if (cycles[i] > first && cycles[i] < last) count++;
+      return count;
+    endfunction
+
+    // Context 1 must accept and complete work while each load of context 0 is open
+    virtual task final_checks();
+      longint unsigned last_fof = 0;
+      longint unsigned last_other = 0;
+      foreach (fof_index[k]) begin
+        longint unsigned opened = cores[0].accept_cycle[fof_index[k]];
+        longint unsigned closed = cores[0].resp_cycle[fof_index[k]];
+        int accepts = count_in(cores[1].accept_cycle, opened, closed);
+        int responses = count_in(cores[1].resp_cycle, opened, closed);
+        sph_tb_log::info($sformatf(
+                         "vle64ff #%0d open for %0d cycles, context 1 accepted %0d and completed %0d meanwhile",
+                         k,
+                         closed - opened,
+                         accepts,
+                         responses
+                         ));
+        if (accepts == 0 || responses == 0)
+          sph_tb_log::fail($sformatf("context 1 stalled while vle64ff #%0d of context 0 was open", k
+                           ));
+        if (closed > last_fof) last_fof = closed;
+      end
+      foreach (cores[1].resp_cycle[i])
+        if (cores[1].resp_cycle[i] > last_other) last_other = cores[1].resp_cycle[i];
+      if (last_other < last_fof)
+        sph_tb_log::fail(
+            "context 1 ran out of loads before context 0 finished, so the check is weak");
+    endtask
+  endclass
+
   // Test names
   function automatic sph_tb_test sph_tests_create(string name, virtual sph_tb_if vif);
     sph_test_indexed_forms indexed_forms;
@@ -1519,6 +1673,8 @@ package sph_tests_mem_pkg;
     sph_test_spmv_two_ctx spmv_two_ctx;
     sph_test_mem_random mem_random;
     sph_test_coalescing coalescing;
+    sph_test_fof_window_add fof_window_add;
+    sph_test_fof_two_ctx fof_two_ctx;
     case (name)
       "mem_gather_forms": begin
         indexed_forms = new(name, vif, 0);
@@ -1591,6 +1747,14 @@ package sph_tests_mem_pkg;
       "mem_coalescing": begin
         coalescing = new(name, vif);
         return coalescing;
+      end
+      "mem_fof_window_add": begin
+        fof_window_add = new(name, vif);
+        return fof_window_add;
+      end
+      "mem_fof_two_ctx": begin
+        fof_two_ctx = new(name, vif);
+        return fof_two_ctx;
       end
       default: return null;
     endcase
