@@ -67,8 +67,8 @@ First review
      - Moderate, wrong result
      - Decode waits until every line of the load has returned or been cut,
        then trims vl, and traps only at element 0.
-     - Not built yet. ``mem_fof`` and ``fof_bus_error`` fail and are listed
-       as known issues.
+     - ``mem_fof`` and ``fof_bus_error`` (SLVERR and DECERR in the middle
+       and at element 0), ``mem_fof_window_add``.
    * - 6
      - Three gathering contexts stretch a victim's 16 beats per port to 64
        cycles, and memory queueing adds about 20, for about 1.6 times the

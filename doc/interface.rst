@@ -162,6 +162,32 @@ instruction leaves vstart as the last committed CSR write or trap set it, or
 vstart after the acknowledge returns this value, and the next vector
 instruction starts from it.
 
+After accepting a fault-only-first load (``vle32ff.v``, ``vle64ff.v``), the
+context holds its issue ready low until every line of the load has returned
+or been cut by the window check. Other contexts keep accepting. The load then
+takes the lowest element that faults, on the window, on alignment or by a
+read error at the lowest active element of the failing beat:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lowest faulting element
+     - Outcome
+   * - None below vl
+     - The load completes and vl is unchanged. ``vl_valid`` is 0.
+   * - Element ``f`` above 0
+     - The load completes without a trap. Elements below ``f`` are loaded,
+       and elements from ``f`` on keep their old values. vl becomes ``f``,
+       and the response carries ``vl_valid`` and ``vl = f``. Every younger
+       instruction runs with the new vl.
+   * - Element 0
+     - The load traps with vstart 0 as any load does, and vl is unchanged.
+
+A load that starts at a vstart above 0 and faults at that element sets vl
+to vstart. Lines past a read error may have been read before the error
+returned, but none of their data is written. The load counts in ELEMOPS with
+the elements of the vl it was issued with.
+
 Vector CSRs
 -----------
 

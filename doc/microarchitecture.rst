@@ -73,9 +73,10 @@ a reserved rounding mode (5 to 7). Encodings that RVV reserves, such as
        strided ``vlse32.v``, ``vlse64.v``, ``vsse32.v``, ``vsse64.v``,
        indexed ``vluxei32.v``, ``vluxei64.v``, ``vloxei32.v``,
        ``vloxei64.v``, ``vsuxei32.v``, ``vsuxei64.v``, ``vsoxei32.v``,
-       ``vsoxei64.v``, masked or not, and the whole-register loads
-       ``vl<n>re32.v``, ``vl<n>re64.v``. Fault-only-first loads, ``vlm.v``,
-       ``vsm.v`` and ``vs<n>r.v`` are not built in this release and trap
+       ``vsoxei64.v``, fault-only-first ``vle32ff.v``, ``vle64ff.v``, masked
+       or not, and the whole-register loads ``vl<n>re32.v``,
+       ``vl<n>re64.v``. ``vlm.v``, ``vsm.v`` and ``vs<n>r.v`` are not built
+       in this release and trap
    * - Integer
      - ``vadd``, ``vsub``, ``vrsub``, ``vand``, ``vor``, ``vxor``, ``vsll``,
        ``vsrl``, ``vsra``, ``vminu``, ``vmin``, ``vmaxu``, ``vmax`` in the
@@ -389,6 +390,48 @@ waits in the read trackers until the micro-ops are dispatched.
 saturated) the context can take now, and rename sends a store only when the
 credit covers it (1 slot, or 2 or 3 for an indexed store).
 
+Fault-only-first loads
+~~~~~~~~~~~~~~~~~~~~~~
+
+Decode sends a ``vle32ff.v`` or ``vle64ff.v`` to the LSQ with ``fof`` set in
+its descriptor and then holds its context's issue ready low until the LSQ
+answers on ``lsq_issue_fof`` (``fof_done_t``). The load is cracked, renamed
+and dispatched like any other unit-stride load in the meantime, and an
+unmasked one starts early. Other contexts are not held.
+
+The LSQ walks the load's micro-ops in order, as it does for every load. A
+window or alignment fault stops address generation at its element, and a
+read error marks the lowest active element of the failing line. When the
+walker leaves the last micro-op, every line of the load has returned or been
+cut, so the lowest of these elements (``f``) is final, and the LSQ sends the
+result:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lowest fault
+     - Load micro-ops
+     - ``fof_done_t``
+   * - none, or ``f >= vl``
+     - complete normally
+     - ``vl`` is the load's vl
+   * - ``0 < f < vl``
+     - complete without a fault, with elements ``f`` and above posted as
+       not delivered, so they keep ``old_vd``
+     - ``vl = f``
+   * - ``f = 0``
+     - the micro-op of element 0 traps as for any load
+     - ``trap`` set
+
+A load that starts at a vstart above 0 and faults at that element therefore
+trims vl to vstart. On a result without ``trap``, decode sets its vl to the
+new value, appends a ``vset`` entry with the load's tag to its instruction
+queue and accepts again. The queue has room for that entry, because the
+load has left it before its result can come. On a result with ``trap``,
+decode stays held until the flush, which restores the committed vl. Lines
+past a read error may already be on AXI when the error returns. Their data
+is dropped like that of any cut element.
+
 Row steps and wake-up
 ---------------------
 
@@ -483,6 +526,14 @@ The flush of a memory fault carries the faulting element, and the flush of an
 illegal instruction carries the committed copy, so decode resumes with the
 vstart that the last CSR write left. Either way the committed copy takes the
 flushed value.
+
+The micro-ops of a fault-only-first load carry ``fof`` in their ROB
+entries and send no completion response, not even the ``last`` one. The
+``vset`` entry that decode appends behind them, which also carries ``fof``,
+commits the new vl into the committed copy and sends the instruction's
+response. That response has ``vl_valid`` set exactly when the new vl differs
+from the committed one. A load that traps at element 0 responds through its
+trap, and no ``vset`` entry follows it.
 
 Reports carry the epoch of their micro-op. The CTU ignores reports whose
 epoch is not the context's current one.
