@@ -127,6 +127,26 @@ Directed tests
        SEW 32 and 64 under the undisturbed and the agnostic tail and mask
        policies. Every element outside the body or masked off must keep its
        old value, which the reference model gives
+   * - ``mem_fof``, ``fof_bus_error``
+     - ``vle32ff.v`` and ``vle64ff.v`` cut by the window, by SLVERR and by
+       DECERR in the middle of the group, which trims vl, and at element 0,
+       which traps and is resumed. A masked load whose element 0 is masked
+       off trims vl to 1 on an error at element 1, and a read error past a
+       window fault is never requested
+   * - ``mem_fof_window_add``
+     - Fault-only-first loads at SEW 32 and 64, LMUL 2 to 8, masked and not,
+       cut by the window at an element past the first row and off every row
+       boundary, followed by a ``vadd.vv`` on the loaded group, a read of vl
+       and a store at the trimmed vl. Both groups are then stored whole, so
+       the tails are compared as well. Last, a ``vle64`` traps on the window
+       with a ``vle64ff`` already accepted behind it, and both run again
+       after the window grows
+   * - ``mem_fof_two_ctx``
+     - Context 0 runs six fault-only-first loads at LMUL 8, cut by the
+       window, by SLVERR or not at all, while context 1 streams 400 loads.
+       The test fails unless context 1 accepts and completes instructions
+       while each of context 0's loads is open, and unless it is still
+       running when context 0's last load completes
 
 The register header is checked against the register table of the
 interface guide by ``dv/tests/check_regs_header.py``.
@@ -207,9 +227,6 @@ Planned tests
        LMUL 8, beside another context's strided loads, which must not stall
    * - Ordering
      - An all-masked indexed store produces no traffic
-   * - Faults
-     - vle64ff with SLVERR and DECERR mid-vector and at element 0, and with
-       window faults
    * - Registers
      - vredsum.vs with vd inside the vs2 group at LMUL 4, masked compares
        and reductions writing v0

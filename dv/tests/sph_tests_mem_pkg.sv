@@ -1501,7 +1501,7 @@ package sph_tests_mem_pkg;
   endclass
 
   // Fault-only-first loads cut by the window inside a row, each used by a dependent vadd
-  class sph_test_fof_window_add extends sph_mem_test;
+  class sph_test_fof_window_add extends sph_mem_fault_test;
     function new(string name, virtual sph_tb_if vif);
       super.new(name, vif);
     endfunction
@@ -1559,6 +1559,19 @@ package sph_tests_mem_pkg;
         add_group_store(0, DataReg, sews[k], lmuls[k]);
         add_group_store(0, IndexReg, sews[k], lmuls[k]);
       end
+
+      // Trap an older load on the window while a fault-only-first load waits in its shadow
+      sph_tb_log::info("vle64 window fault at element 100 with a vle64ff in its shadow");
+      preload_bytes(bound, 64'h1000);
+      cores[0].min_shadow = 1;
+      cores[0].max_shadow = 1;
+      add(0, rvv::vsetvli(5, 10, 64, 8), vlmax(64, 8));
+      add(0, rvv::vle(64, DataReg, 11), bound - 100 * 8);
+      plan(CauseLoadAccess, 100, 0, bound + 64'h1000, 1);
+      add(0, rvv::vleff(64, IndexReg, 11), bound + 64'h1000 - 37 * 8);
+      add(0, rvv::csrr(6, CsrVl));
+      add_group_store(0, DataReg, 64, 8);
+      add_group_store(0, IndexReg, 64, 8);
       add_dump(0, base + OutArea - dump_bytes());
     endfunction
   endclass
