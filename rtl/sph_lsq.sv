@@ -674,7 +674,7 @@ module sph_lsq
     end
   end
 
-  // Hold each context's fault-only-first result until decode is sent it
+  // Hold each context's fault-only-first result until it goes to decode
   // Decode holds a context behind its fault-only-first load, so a context has at most one result.
   logic [NumCtx-1:0] fof_pend_q;
   logic [NumCtx-1:0] fof_trap_q;
