@@ -1623,12 +1623,14 @@ package sph_tests_mem_pkg;
         add(0, rvv::vse(64, IndexReg, 11), take_out(0, group_bytes(8)));
       end
 
-      // Context 1: a long stream of loads, with a store now and then
+      // Context 1: a long stream of loads, whose last values are stored at the end
+      // Stores are left out because their data slots come from a pool that context 0's stores
+      // may hold, which would slow context 1 for reasons of its own.
       add(1, rvv::vsetvli(5, 10, 64, 1), vlmax(64, 1));
       for (int k = 0; k < OtherLoads; k++) begin
         add(1, rvv::vle(64, DataReg + k % 8, 11), src1 + (k % 16) * group_bytes(1));
-        if (k % 16 == 15) add(1, rvv::vse(64, DataReg, 11), take_out(1, group_bytes(1)));
       end
+      add_dump(1, base1 + OutArea);
     endfunction
 
     function int count_in(longint unsigned cycles[int], longint unsigned first,
