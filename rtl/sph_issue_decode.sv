@@ -792,12 +792,17 @@ module sph_issue_decode
   assign mask_bytes = (vl_i + vl_t'(7)) >> 3;
   assign mask_words = (mask_bytes + vl_t'(3)) >> 2;
 
+  // Fault-only-first loads are unit-stride loads with lumop 10000
+  logic mem_fof;
+  assign mem_fof = mem_load && (insn[27:26] == 2'b00) && (field_vs2 == 5'b10000);
+
   // Take unit-stride, strided and indexed accesses
   // A masked load must not write v0. Clearing StoreFormsLegal leaves only unmasked unit-stride
   // stores legal.
   localparam bit StoreFormsLegal = 1'b1;
   logic mem_form_any;
-  assign mem_form_any = ((insn[27:26] == 2'b00) && (field_vs2 == '0)) || mem_strided || mem_indexed;
+  assign mem_form_any = ((insn[27:26] == 2'b00) && (field_vs2 == '0)) || mem_fof || mem_strided
+      || mem_indexed;
   assign mem_form_ok = (insn[31:28] == '0) && mem_form_any && (mem_load ? (vm || (field_vd != '0))
       : ((vm && (insn[27:26] == 2'b00)) || StoreFormsLegal));
 
@@ -1059,6 +1064,7 @@ module sph_issue_decode
 
       // Bound a mask load by bytes, first byte in [31:16] and end in [15:0]
       if (mask_legal && mem_load) entry_o.scalar = XlenW'({16'(vstart_i), 16'(mask_bytes)});
+      entry_o.fof = mem_fof && !body_empty;
     end else if (fence_hit) begin
       entry_o.kind = KindFence;
       entry_o.op   = OpFence;
@@ -1125,6 +1131,7 @@ module sph_issue_decode
         desc_o.vl = mask_words;
         desc_o.vstart = vstart_i >> 2;
       end
+      desc_o.fof = mem_fof;
     end
   end
 
