@@ -60,7 +60,11 @@ module sph_wdrr_arb #(
     end
   end
 
-  assign refill = (|(req_i | wait_i)) && !(|eligible_now);
+  // Refill only when a requester could take the grant
+  // Waiters gain credit with every round that requesters start, but a cycle in which every
+  // context only waits is not a round. Refilling then as well ran every waiter's credit up to
+  // the limit within a few cycles, and the ties that followed lost the weights.
+  assign refill = (|req_i) && !(|eligible_now);
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
