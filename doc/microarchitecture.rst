@@ -374,6 +374,13 @@ for the shared part. The LSQ reports the same for store data slots on
 
 A context without a request keeps its credit but gains nothing past its burst
 credit (``ARB[15:8]``). Credits are held in 10 bits and saturate at 1023.
+Every weighted arbiter (rename, RS select, the XLU's read port, the store data
+buffer's read port, and tracker allocation and the return crossbar on each
+port) refills credit only in a cycle in which some context requests and none
+has the credit for it. Waiting contexts gain their weight with each such
+refill, but a cycle in which every context only waits is not a round. This
+keeps the waiting contexts' credits apart, because credits that all reach the
+limit would leave the grants in plain turn.
 
 Memory descriptors
 ------------------
