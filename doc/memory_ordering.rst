@@ -506,7 +506,8 @@ Drain
 
 Each context takes its committed micro-ops in commit order. One micro-op is
 drained at a time per context, and the contexts share the read port of the
-slot RAMs in turn, one row a cycle.
+slot RAMs by weighted deficit arbitration (cost one row, the context's weight
+and burst credit), one row a cycle.
 
 * Unit-stride, whole-register and mask stores go through the line cutter.
   It cuts the bytes of the micro-op into bursts of up to 4 lines that stay

@@ -45,7 +45,6 @@ module sph_lsq_sdb
 );
 
   localparam int S = NumSdbSlots;
-  localparam int CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
   localparam int QPtrW = SdbW + 1;
   localparam int IdxCntW = $clog2(IdxRowsMax + 1);
 
@@ -301,32 +300,39 @@ module sph_lsq_sdb
     end
   end
 
-  // Grant one row read a cycle, round robin over the drains
-  logic [CtxIdxW-1:0] rd_last_q;
+  // Grant one row read a cycle, by weighted deficit over the drains
   logic rd_any;
   ctx_t rd_sel;
+  logic [NumCtx-1:0][WeightW-1:0] rd_weight;
+  logic [NumCtx-1:0][CreditW-1:0] rd_burst;
+  logic [NumCtx-1:0][CreditW+1:0] rd_credit;
+
   always_comb begin
-    rd_gnt_o = '0;
-    rd_any   = 1'b0;
-    rd_sel   = '0;
-    for (int k = 1; k <= NumCtx; k++) begin
-      logic [CtxIdxW-1:0] c;
-      c = rd_last_q + CtxIdxW'(k);
-      if (!rd_any && rd_req_i[c]) begin
-        rd_any = 1'b1;
-        rd_sel = ctx_t'(c);
-        rd_gnt_o[c] = 1'b1;
-      end
+    for (int c = 0; c < NumCtx; c++) begin
+      rd_weight[c] = (cfg_i[c].weight == '0) ? WeightW'(1) : cfg_i[c].weight;
+      rd_burst[c]  = cfg_i[c].burst_credit;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_last_q <= CtxIdxW'(NumCtx - 1);
-    end else if (rd_any) begin
-      rd_last_q <= CtxIdxW'(rd_sel);
-    end
-  end
+  sph_wdrr_arb #(
+      .N      (NumCtx),
+      .WeightW(WeightW),
+      .CostW  (1),
+      .CreditW(CreditW)
+  ) u_rd_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (rd_req_i),
+      .wait_i       ('0),
+      .cost_i       ('1),
+      .weight_i     (rd_weight),
+      .burst_i      (rd_burst),
+      .credit_o     (rd_credit),
+      .grant_o      (rd_gnt_o),
+      .grant_valid_o(rd_any),
+      .grant_idx_o  (rd_sel),
+      .advance_i    (rd_any)
+  );
 
   // Data and index rows, one RAM per lane group
   for (genvar g = 0; g < NumLg; g++) begin : gen_ram
@@ -362,6 +368,6 @@ module sph_lsq_sdb
 
   // Fields that the buffer does not read
   logic unused_fields;
-  assign unused_fields = ^{flush_i, disp_uop_i};
+  assign unused_fields = ^{flush_i, disp_uop_i, rd_credit};
 
 endmodule
