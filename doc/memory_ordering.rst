@@ -106,6 +106,14 @@ trackers of its context's minimum. Requests of one context reach the ports
 in program order, and rename is in order within a context, so a dispatched
 request is never queued behind an early one of its own context.
 
+A request that fits its own cap but finds too few free shared trackers
+claims the shared pool, as rename does for its shared pools. While the claim
+stands, no context with less credit takes a shared tracker on that port, so
+trackers freed one at a time collect until the waiting burst fits. Requests
+inside a context's own minimum are never held back. Without the claim,
+single-beat gather lines take every freed tracker, and a 4-beat burst of a
+context with more credit waits until the gathers stop.
+
 Run ``early_dispatched_deadlock`` (every context) and
 ``early_dispatched_deadlock_two`` (two contexts) to check this. Each context
 runs three rounds of an index load, a gather at LMUL 8 and two LMUL 8

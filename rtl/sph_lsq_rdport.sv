@@ -138,6 +138,9 @@ module sph_lsq_rdport
   logic [NumCtx-1:0] rq_valid;
   logic [NumCtx-1:0] rq_stale;
   logic [NumCtx-1:0] rq_fit;
+  logic [NumCtx-1:0] rq_pool;
+  logic [NumCtx-1:0] rq_own;
+  logic [NumCtx-1:0] rq_inside;
   logic [NumCtx-1:0] rq_early;
 
   // Look up dispatch at the queue head, since a request queued early may be dispatched by now
@@ -169,8 +172,11 @@ module sph_lsq_rdport
       others = unused_total - (RdTrkCntW + 3)'(unused_min[c]);
       reserve = rq_early[c] ? (RdTrkCntW + 3)'(8) : '0;
       limit = (RdTrkCntW + 3)'(cfg_i[c].rdtrk_min) + (RdTrkCntW + 3)'(cfg_i[c].rdtrk_cap);
-      rq_fit[c] = ((RdTrkCntW + 3)'(free_count_q) >= others + reserve + (RdTrkCntW + 3)'(rq_cost[c]))
-          && ((RdTrkCntW + 3)'(held_q[c]) + (RdTrkCntW + 3)'(rq_cost[c]) + reserve <= limit);
+      rq_pool[c] = (RdTrkCntW + 3)'(free_count_q) >= others + reserve + (RdTrkCntW + 3)'(rq_cost[c]);
+      rq_own[c] = (RdTrkCntW + 3)'(held_q[c]) + (RdTrkCntW + 3)'(rq_cost[c]) + reserve <= limit;
+      rq_fit[c] = rq_pool[c] && rq_own[c];
+      rq_inside[c] = (RdTrkCntW + 3)'(held_q[c]) + (RdTrkCntW + 3)'(rq_cost[c]) + reserve <=
+          (RdTrkCntW + 3)'(cfg_i[c].rdtrk_min);
       arb_weight[c] = (cfg_i[c].weight == '0) ? WeightW'(1) : cfg_i[c].weight;
       arb_burst[c] = cfg_i[c].burst_credit;
     end
@@ -187,14 +193,29 @@ module sph_lsq_rdport
   rd_req_t ar_req_sel;
 
   assign ar_load = !ar_valid_q || ar_ready_i;
+
+  // Claim the shared trackers for a burst that waits only for room in the pool
+  // Without the claim, single-beat gathers took every tracker freed, one at a time, and a
+  // waiting burst of a context with more credit never found four free together.
+  logic [NumCtx-1:0] claim;
+  logic [NumCtx-1:0] claim_q;
+  logic [NumCtx-1:0] outranked;
+  logic [NumCtx-1:0][CreditW+1:0] ar_arb_credit;
+
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      ar_req[c]  = rq_valid[c] && !rq_stale[c] && rq_fit[c];
-      ar_wait[c] = rq_valid[c] && !rq_stale[c] && !rq_fit[c];
+      claim[c] = rq_valid[c] && !rq_stale[c] && !rq_pool[c] && rq_own[c] && !rq_inside[c];
+      outranked[c] = 1'b0;
+      for (int w = 0; w < NumCtx; w++) begin
+        if ((w != c) && claim_q[w] && (ar_arb_credit[w] > ar_arb_credit[c]) && !rq_inside[c]) begin
+          outranked[c] = 1'b1;
+        end
+      end
+      ar_req[c]  = rq_valid[c] && !rq_stale[c] && rq_fit[c] && !outranked[c];
+      ar_wait[c] = rq_valid[c] && !rq_stale[c] && !ar_req[c];
     end
   end
 
-  logic [NumCtx-1:0][CreditW+1:0] ar_arb_credit;
   logic [NumCtx-1:0][CreditW+1:0] xb_arb_credit;
 
   sph_wdrr_arb #(
@@ -218,6 +239,15 @@ module sph_lsq_rdport
   );
 
   assign ar_take = ar_grant_valid && ar_load;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_q <= '0;
+    end else begin
+      claim_q <= claim & ~(ar_take ? ar_grant : '0) & ~flush_i;
+    end
+  end
+
   assign ar_req_sel = rq_head[ar_grant_idx];
 
   always_comb begin
