@@ -13,3 +13,4 @@ dv/tests/sph_tests_dispatch_pkg.sv
 dv/tests/sph_tests_prog_pkg.sv
 dv/tests/sph_tests_xlu_directed_pkg.sv
 dv/tb/sph_tb.sv
+dv/tests/sph_iso_probe.sv

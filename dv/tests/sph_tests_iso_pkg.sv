@@ -19,6 +19,127 @@ package sph_tests_iso_pkg;
   localparam bit [11:0] RegDstall = 12'h38;
   localparam bit [11:0] RegMstall = 12'h3C;
 
+  // What holds each context, counted by the probes bound into rename, decode and the ROB
+  typedef enum {
+    ProbeDispatch,
+    ProbeEmpty,
+    ProbeRob,
+    ProbeXlu,
+    ProbeRs,
+    ProbeRsShared,
+    ProbePreg,
+    ProbePregShared,
+    ProbeSdb,
+    ProbeSdbShared,
+    ProbeOutranked,
+    ProbeLost,
+    ProbeNoOffer,
+    ProbeIqFull,
+    ProbeMoqFull,
+    ProbeOtherRefuse,
+    ProbeHeadStore,
+    ProbeHeadLoad,
+    ProbeHeadXlu,
+    ProbeHeadLg,
+    ProbeHeadOther,
+    ProbeCauses
+  } probe_e;
+
+  bit probe_counting = 0;
+  longint unsigned probe_cycles[NumCtx];
+  longint unsigned probe_count[NumCtx][ProbeCauses];
+  longint unsigned probe_rob_sum[NumCtx];
+  longint unsigned probe_slot_sum[NumCtx];
+  longint unsigned probe_done_sum[NumCtx];
+  longint unsigned probe_drain_state[NumCtx][32];
+  longint unsigned probe_tracker_sum[NumCtx];
+  longint unsigned probe_tracker_wait[NumCtx];
+
+  function automatic void probe_rename(int ctx, probe_e cause);
+    if (!probe_counting) return;
+    probe_cycles[ctx]++;
+    probe_count[ctx][cause]++;
+  endfunction
+
+  function automatic void probe_issue(int ctx, probe_e cause);
+    if (probe_counting) probe_count[ctx][cause]++;
+  endfunction
+
+  function automatic void probe_rob(int ctx, probe_e cause);
+    if (probe_counting) probe_count[ctx][cause]++;
+  endfunction
+
+  function automatic void probe_rob_count(int ctx, int count);
+    if (probe_counting) probe_rob_sum[ctx] += longint'(count);
+  endfunction
+
+  function automatic void probe_slots(int ctx, int held, int committed);
+    if (!probe_counting) return;
+    probe_slot_sum[ctx] += longint'(held);
+    probe_done_sum[ctx] += longint'(committed);
+  endfunction
+
+  // Summed over the ports
+  function automatic void probe_trackers(int ctx, int held, bit waiting);
+    if (!probe_counting) return;
+    probe_tracker_sum[ctx] += longint'(held);
+    if (waiting) probe_tracker_wait[ctx]++;
+  endfunction
+
+  function automatic void probe_drain(int ctx, int state);
+    if (probe_counting) probe_drain_state[ctx][state]++;
+  endfunction
+
+  function automatic void probe_clear();
+    foreach (probe_drain_state[c, k]) probe_drain_state[c][k] = 0;
+    foreach (probe_count[c, k]) probe_count[c][k] = 0;
+    foreach (probe_cycles[c]) begin
+      probe_cycles[c] = 0;
+      probe_rob_sum[c] = 0;
+      probe_slot_sum[c] = 0;
+      probe_done_sum[c] = 0;
+      probe_tracker_sum[c] = 0;
+      probe_tracker_wait[c] = 0;
+    end
+  endfunction
+
+  // Print one line per context, each cause as a percentage of the cycles counted
+  function automatic void probe_report(string phase);
+    for (int c = 0; c < NumCtx; c++) begin
+      string text = "";
+      real   cycles = probe_cycles[c] > 0 ? real'(probe_cycles[c]) : 1.0;
+      for (int k = 0; k < int'(ProbeCauses); k++) begin
+        probe_e cause = probe_e'(k);
+        if (probe_count[c][k] == 0) continue;
+        text = {
+          text, $sformatf(" %s %0.1f", cause.name(), 100.0 * real'(probe_count[c][k]) / cycles)
+        };
+      end
+      sph_tb_log::info(
+          $sformatf(
+          "%s: probe context %0d, ROB %0.1f,%s", phase, c, real'(probe_rob_sum[c]) / cycles, text));
+      sph_tb_log::info($sformatf(
+                       "%s: probe context %0d, read trackers %0.1f held, waiting %0.1f%% of port cycles",
+                       phase,
+                       c,
+                       real'(probe_tracker_sum[c]) / cycles,
+                       100.0 * real'(probe_tracker_wait[c]) / (cycles * NumPorts)
+                       ));
+      text = "";
+      for (int k = 0; k < 32; k++)
+      if (probe_drain_state[c][k] != 0)
+        text = {text, $sformatf(" %0d:%0.1f", k, 100.0 * real'(probe_drain_state[c][k]) / cycles)};
+      sph_tb_log::info($sformatf(
+                       "%s: probe context %0d, store slots %0.1f held, %0.1f committed, drain states%s",
+                       phase,
+                       c,
+                       real'(probe_slot_sum[c]) / cycles,
+                       real'(probe_done_sum[c]) / cycles,
+                       text
+                       ));
+    end
+  endfunction
+
   // Kernels a saturating context can run
   typedef enum {
     KernelLoop,
@@ -349,8 +470,12 @@ package sph_tests_iso_pkg;
       int weight_sum = 0;
       total = 0;
       foreach (start_ops[c]) read_elem_ops(c, start_ops[c]);
+      probe_clear();
+      probe_counting = 1;
       wait_cycles(window_cycles);
+      probe_counting = 0;
       foreach (end_ops[c]) read_elem_ops(c, end_ops[c]);
+      probe_report(phase);
       foreach (end_ops[c]) begin
         total += end_ops[c] - start_ops[c];
         if (active[c]) weight_sum += weight[c];
@@ -546,6 +671,7 @@ package sph_tests_iso_pkg;
     endtask
 
     virtual task body();
+      string bound_text = "";
       longint unsigned base_latency;
       longint unsigned tail_latency;
       real ratio;
@@ -573,7 +699,12 @@ package sph_tests_iso_pkg;
       // Victim beside the gathers
       for (int c = 1; c < NumCtx; c++) start_feeding(c);
       wait_cycles(warm_cycles);
+      probe_clear();
+      probe_counting = 1;
       sample (loaded_samples, 1);
+      probe_counting = 0;
+      probe_report("loaded");
+      if (cut) bound_text = "at least ";
       tail_latency = percentile(loaded, 0.99);
       ratio = real'(tail_latency) / real'(base_latency);
       sph_tb_log::info($sformatf(
@@ -589,7 +720,7 @@ package sph_tests_iso_pkg;
       figure(label, $sformatf(
              "victim vle64 of %0d elements, 99th percentile %s%0d cycles over %0d loads beside %0d contexts of %s, unloaded %0d, ratio %0.2f, target 1.50: %s",
              victim_vl,
-             cut ? "at least " : "",
+             bound_text,
              tail_latency,
              loaded.size(),
              NumCtx - 1,
