@@ -222,9 +222,10 @@ throughput: $(PERF_SIM)
 	  $(MEASURE) --report-only --test perf_throughput idle_contexts; \
 	  exit $$status
 
-# Report the mixed kernels also when the target is missed
+# Report the store loop and the mixed kernels also when the target is missed
 fairness: $(PERF_SIM)
 	@status=0; $(MEASURE) --test perf_fairness || status=1; \
+	  $(MEASURE) --report-only --test perf_fairness kernel=loop; \
 	  $(MEASURE) --report-only --test perf_mixed_sew; \
 	  $(MEASURE) --report-only --test perf_mixed_gather; \
 	  exit $$status

@@ -145,7 +145,10 @@ package sph_tests_iso_pkg;
     KernelLoop,
     KernelLoop32,
     KernelGather,
-    KernelStrided
+    KernelStrided,
+    KernelRegGather,
+    KernelFma,
+    KernelLoadFma
   } kernel_e;
 
   // Shared machinery of the isolation tests and measurements
@@ -194,6 +197,9 @@ package sph_tests_iso_pkg;
         KernelLoop32: return "the SEW 32 loop";
         KernelGather: return "gathers";
         KernelStrided: return "strided loads";
+        KernelRegGather: return "register gathers";
+        KernelFma: return "the register FMA loop";
+        KernelLoadFma: return "the load and FMA loop";
         default: return "the SEW 64 loop";
       endcase
     endfunction
@@ -263,9 +269,18 @@ package sph_tests_iso_pkg;
           preload_bytes(base + TableOffset, TableBytes);
           add_iteration(ctx);
         end
+        KernelRegGather: begin
+          for (longint unsigned i = 0; i < vlmax(64, 8); i++)
+          preload_elem(base + IdxOffset + i * 8, 64, longint'($urandom_range(
+                       int'(vlmax(64, 8)) - 1, 0)));
+          add(ctx, rvv::vle(64, 24, 11), base + IdxOffset);
+          add(ctx, rvv::vle(64, 16, 11), src_buffer(ctx, 0, 64));
+          add_iteration(ctx);
+        end
         default: begin
           add(ctx, rvv::vle(sew, 24, 11), base + IdxOffset + group_bytes(8));
           add(ctx, rvv::vle(sew, 16, 11), dst_buffer(ctx, 0));
+          if (kernel[ctx] == KernelFma) add(ctx, rvv::vle(sew, 8, 11), src_buffer(ctx, 0, sew));
         end
       endcase
     endfunction
@@ -282,6 +297,16 @@ package sph_tests_iso_pkg;
         KernelStrided: begin
           add(ctx, rvv::vlse(64, 8, 11, 12), base + TableOffset + 8 * longint'($urandom_range(
               4000, 0)), TableStride);
+        end
+        KernelRegGather: begin
+          add(ctx, rvv::vrgather_vv(8, 16, 24));
+        end
+        KernelFma: begin
+          add(ctx, rvv::vfmacc_vv(16, 24, 8), 0, 0, 0, 0);
+        end
+        KernelLoadFma: begin
+          add(ctx, rvv::vle(64, 8, 11), src_buffer(ctx, index, 64));
+          add(ctx, rvv::vfmacc_vv(16, 24, 8), 0, 0, 0, 0);
         end
         default: begin
           add(ctx, rvv::vle(sew, 8, 11), src_buffer(ctx, index, sew));
@@ -450,14 +475,28 @@ package sph_tests_iso_pkg;
     real worst = 0.0;
     string label = "fairness";
 
+    // The load and FMA loop, whose contexts all wait on the shared RS entries and read trackers
     function new(string name, virtual sph_tb_if vif);
       super.new(name, vif);
-      foreach (weight[c]) weight[c] = ladder_weight(c);
+      foreach (weight[c]) begin
+        weight[c] = ladder_weight(c);
+        kernel[c] = KernelLoadFma;
+      end
     endfunction
 
     virtual function void build();
+      string name;
       void'($value$plusargs("window_cycles=%d", window_cycles));
       void'($value$plusargs("windows=%d", windows));
+      // Other kernels on every context, reported without a target
+      if ($value$plusargs("kernel=%s", name)) begin
+        kernel_e kind = name == "fma" ? KernelFma : name == "loadfma" ? KernelLoadFma : KernelLoop;
+        foreach (kernel[c]) kernel[c] = kind;
+        if (kind != KernelLoadFma) begin
+          label = $sformatf("fairness-%s, %s", name, kernel_text(kind));
+          check = 0;
+        end
+      end
       watchdog.limit = 2000000;
       fixed_memory(100);
       foreach (cores[c]) add_prologue(c);
@@ -744,14 +783,27 @@ package sph_tests_iso_pkg;
     int loaded_rounds = 16;
     int warm_cycles = 2000;
     int mem_latency = 100;
-    string names[3] = '{"vle64", "vfadd.vv", "vse64"};
-    longint unsigned unloaded[3][$];
-    longint unsigned loaded[3][$];
-    longint unsigned bound[3];
+    int kinds = 3;
+
+    // Figures of the stated commit bound: ARB burst credit at reset, lane-group latency, and the
+    // mask step's entry and broadcast around its read grant
+    localparam longint unsigned BurstCredit = 32;
+    localparam longint unsigned LaneLatency = 10;
+    localparam longint unsigned XluMaskLatency = 6;
+    string names[4] = '{"vle64", "vfadd.vv", "vse64", "masked vadd.vv"};
+    longint unsigned unloaded[4][$];
+    longint unsigned loaded[4][$];
+    longint unsigned bound[4];
 
     function new(string name, virtual sph_tb_if vif, kernel_e aggressor);
       super.new(name, vif);
       foreach (kernel[c]) kernel[c] = aggressor;
+
+      // Masked work takes its mask through the cross-lane unit
+      if (aggressor == KernelRegGather) begin
+        kinds = 4;
+        xlu_extended_legal = 1;
+      end
     endfunction
 
     virtual function void build();
@@ -760,23 +812,40 @@ package sph_tests_iso_pkg;
       fixed_memory(mem_latency);
       use_ctx(0, base, base + WinSize);
       eager_core(0);
-      preload_fp(base, 64, 2 * vlmax(64, 1));
+      preload_fp(base, 64, 3 * vlmax(64, 1));
       add(0, rvv::vsetvli(5, 10, 64, 1), vlmax(64, 1));
       add(0, rvv::vle(64, 2, 11), base + group_bytes(1));
+      if (kinds > 3) add(0, rvv::vle(64, 0, 11), base + 2 * group_bytes(1));
       for (int c = 1; c < NumCtx; c++) add_prologue(c);
+    endfunction
+
+    // Stated bound of a lane micro-op inside the minimums, with the cross-lane term for a mask
+    function longint unsigned stated_bound(bit masked);
+      longint unsigned rename_wait = NumCtx - 1;
+      longint unsigned select_wait = 4 * NumCtx;
+      longint unsigned xlu_grants = NumCtx;
+      for (int c = 1; c < NumCtx; c++) begin
+        longint unsigned held = BurstCredit > 4 * weight[c] ? BurstCredit : 4 * weight[c];
+        rename_wait += held + 4 * weight[c];
+        select_wait += held + 4 * weight[c];
+        xlu_grants += held;
+      end
+      return rename_wait + 1 + (masked ? 2 * xlu_grants + XluMaskLatency : 0) + select_wait +
+          LaneLatency + 2;
     endfunction
 
     // A load, an FP add and a store, each alone in flight
     task round(int number, bit beside);
       longint unsigned base = ctx_base(0);
-      for (int kind = 0; kind < 3; kind++) begin
+      for (int kind = 0; kind < kinds; kind++) begin
         int index = cores[0].prog.size();
         longint unsigned added = sph_tb_log::cycle;
         longint unsigned latency;
         case (kind)
           0: add(0, rvv::vle(64, 1, 11), base);
           1: add(0, rvv::vfadd_vv(3, 1, 2), 0, 0, 0, 0);
-          default: add(0, rvv::vse(64, 3, 12), base + 64'h1_0000 + number * group_bytes(1));
+          2: add(0, rvv::vse(64, 3, 12), base + 64'h1_0000 + number * group_bytes(1));
+          default: add(0, rvv::vadd_vv(4, 1, 2, 1'b0));
         endcase
         while (!cores[0].resp_cycle.exists(
             index
@@ -808,14 +877,21 @@ package sph_tests_iso_pkg;
 
       // The bound is the unloaded latency stretched by the weight ratio, plus one memory latency
       foreach (weight[c]) weight_sum += weight[c];
-      foreach (bound[k])
+      for (int k = 0; k < 3; k++)
         bound[k] = percentile(unloaded[k], 1.0) * longint'(weight_sum / weight[0]) +
             longint'(mem_latency);
+      bound[3] = stated_bound(1);
+      if (kinds > 3)
+        sph_tb_log::info(
+            $sformatf("stated bound %0d cycles unmasked, %0d masked", stated_bound(0), bound[3]));
+
+      // Keep the gathering contexts off the shared registers, so that none claims a shared pool
+      if (kinds > 3) for (int c = 1; c < NumCtx; c++) apb.write(ctx_reg(c, RegPreg), 32'h0);
 
       for (int c = 1; c < NumCtx; c++) start_feeding(c);
       wait_cycles(warm_cycles);
       for (int i = 0; i < loaded_rounds; i++) round(unloaded_rounds + i, 1);
-      foreach (names[k])
+      for (int k = 0; k < kinds; k++)
         sph_tb_log::info($sformatf(
                          "%s: alone %0d cycles, beside %0d contexts of %s worst %0d, bound %0d",
                          names[k],
@@ -1315,6 +1391,10 @@ package sph_tests_iso_pkg;
       end
       "iso_min_share_strided": begin
         min_share = new(name, vif, KernelStrided);
+        return min_share;
+      end
+      "iso_min_share_xlu": begin
+        min_share = new(name, vif, KernelRegGather);
         return min_share;
       end
       "iso_reg_owner": begin
