@@ -277,6 +277,10 @@ buffer admission rule were worked through without a fault.
        step behind three contexts that hold their cross-lane credit, about
        110 cycles that the stated commit bound leaves out.
      - Moderate, stated bound
-     - Not fixed yet. The bound in the microarchitecture guide holds for
-       unmasked lane micro-ops only, and needs a cross-lane term.
-     - ``iso_min_share_commit`` runs unmasked work only.
+     - The bound in the interface guide (section "Progress within the
+       minimums") now carries a cross-lane term of two cycles per read grant
+       the XLU can give before the mask read, from its weighted arbitration
+       at row-step granularity and the other contexts' credit, plus 6. At
+       reset values a masked micro-op commits within 454 cycles.
+     - ``iso_min_share_xlu``, which checks a masked ``vadd.vv`` against the
+       restated bound beside three contexts running register gathers.

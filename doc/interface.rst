@@ -282,26 +282,44 @@ sources ready, and needs no shared resource. With ``N`` contexts, ``w[c]``
 the weight and ``B[c]`` the burst credit of context ``c``, and ``L`` the
 lane-group latency of its operation (at most 10 cycles), it commits within
 
-``T = R + 1 + S + L + 2`` cycles,
+``T = R + 1 + X + S + L + 2`` cycles,
 
-where ``R`` bounds the wait at rename and ``S`` the selection of its four rows
-in a bank:
+where ``R`` bounds the wait at rename, ``X`` the wait for its mask in the
+cross-lane unit and ``S`` the selection of its four rows in a bank:
 
 * ``R = N - 1 + sum over c != v of C[c]``. ``C[c]`` is the rename credit of
   context ``c``, at most ``max(B[c], 4 w[c]) + 4 w[c]`` while context ``c``
   claims no shared pool, and at most 1023 in any case.
+* ``X = 0`` for an unmasked micro-op. For a masked one,
+  ``X = 2 G + 6`` with ``G = N + sum over c != v of max(B[c], 4 w[c])``.
 * ``S = 4 N + sum over c != v of (max(B[c], 4 w[c]) + 4 w[c])``, plus any
   cycles in which the lane group refuses a step.
 
+``G`` counts the read grants of the cross-lane unit up to and including the
+mask read of ``v``. That unit grants one row read a cycle by weighted deficit
+with a cost of one row, and no context waits there on a shared pool, so the
+credit of a context never exceeds ``max(B[c], 4 w[c])``. Before ``v`` is
+granted, every other context spends at most that credit, and after the next
+refill each gets at most one more grant in turn. Each grant is counted as two
+cycles to cover a copy write or a load write that holds the lane groups for a
+cycle between two reads. The job offers its mask read within 2 cycles of
+dispatch, and the bits reach the RS banks 4 cycles after the grant, which
+gives the 6. Longer refusals by the lane groups add to ``X`` as they add to
+``S``.
+
 With the reset values (weight 1, burst credit 32) and three other contexts,
-``R`` is at most 111 and ``S`` at most 124, so ``T`` is at most 248 cycles.
-If every other context has waited long on a shared pool, ``R`` grows to at
-most 3072 and ``T`` to at most 3209. A load or store adds the tracker
-arbitration of its port, which uses the same rule with a cost of one beat,
-and the latency of the memory. No interleaving of the other contexts can
-take a resource inside ``v``'s minimums. The bound follows from the
-arbiters. The formal proof of the arbiter covers the wait of one held
-request (``make formal``), and the whole bound has not been measured.
+``R`` is at most 111 and ``S`` at most 124, so ``T`` is at most 248 cycles for
+an unmasked micro-op. ``G`` is then 100 and ``X`` 206, so a masked micro-op
+commits within 454 cycles. If every other context has waited long on a shared
+pool, ``R`` grows to at most 3072, and ``T`` to at most 3209 unmasked and
+3415 masked. A load or store adds the tracker arbitration of its port, which
+uses the same rule with a cost of one beat, and the latency of the memory.
+No interleaving of the other contexts can take a resource inside ``v``'s
+minimums. The bound follows from the arbiters. The formal proof of the
+arbiter covers the wait of one held request (``make formal``), and
+``iso_min_share_xlu`` checks the masked case against ``T`` beside three
+contexts running register gathers, whose shared-register caps are set to 0
+so that none claims a shared pool.
 
 Registers
 ---------

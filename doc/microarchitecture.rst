@@ -649,6 +649,12 @@ another context, with no third context, its latency grows by at most
 ``4m + 5`` cycles over its unloaded latency (``xlu_osum_neighbour`` measures
 it).
 
+The mask step of a masked lane micro-op is a read step like any other, so it
+waits behind the read grants of every context that requests the port. The
+commit bound of a context inside its minimums therefore carries a cross-lane
+term for masked work, worked out in the interface guide (section "Progress
+within the minimums").
+
 Sorter
 ------
 

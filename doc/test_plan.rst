@@ -152,6 +152,14 @@ every response, register and memory byte.
    * - ``iso_min_share_strided``
      - The same, with the other contexts running strided loads that touch
        one line per element.
+   * - ``iso_min_share_xlu``
+     - The same, with the other contexts running ``vrgather.vv`` at LMUL 8
+       on registers and their shared-register caps set to 0, and context 0
+       also issuing a masked ``vadd.vv`` at LMUL 1, whose mask step goes
+       through the cross-lane unit. The masked add's latency must not exceed
+       the commit bound of the interface guide (section "Progress within the
+       minimums") with its cross-lane term, worked out from the weights and
+       burst credits that the test configures.
    * - ``iso_reg_owner``
      - Every context loads its own data into all 32 registers and then keeps
        many LMUL 8 destinations renamed at once, while the shared-register
@@ -181,12 +189,13 @@ every response, register and memory byte.
        data channel is ready, and APB reads a register. Every limit and
        counter must read its reset value before the contexts run again.
 
-The specification states no number for the commit bound of a context inside
-its minimums. ``iso_min_share_commit`` takes the instruction's worst
-unloaded latency, multiplies it by the sum of the active weights over the
-context's own weight, and adds one memory latency. That is the latency
-the instruction would have if every arbitrated step gave it only its
-weighted share, plus one round trip queued behind the other contexts.
+For the load, the add and the store, the three ``iso_min_share`` tests take
+the instruction's worst unloaded latency, multiply it by the sum of the
+active weights over the context's own weight, and add one memory latency.
+That is the latency the instruction would have if every arbitrated step gave
+it only its weighted share, plus one round trip queued behind the other
+contexts. The masked add of ``iso_min_share_xlu`` is checked against the
+stated bound itself.
 
 Planned tests
 -------------
