@@ -17,24 +17,25 @@ module sph_iso_rename_probe
 );
 
   // Sort each context's cycle by the first thing that holds its head
-  always @(posedge clk_i) begin
-    for (int c = 0; c < NumCtx; c++) begin
-      sph_tests_iso_pkg::probe_e cause;
-      if (take_i[c]) cause = sph_tests_iso_pkg::ProbeDispatch;
-      else if (!candidate_i[c]) cause = sph_tests_iso_pkg::ProbeEmpty;
-      else if (rob_full_i[c]) cause = sph_tests_iso_pkg::ProbeRob;
-      else if (crack_i[c].to_xlu && !xlu_ready_i[c]) cause = sph_tests_iso_pkg::ProbeXlu;
-      else if (!rs_ok_i[c])
-        cause = wait_i[c] ? sph_tests_iso_pkg::ProbeRsShared : sph_tests_iso_pkg::ProbeRs;
-      else if (!preg_ok_i[c])
-        cause = wait_i[c] ? sph_tests_iso_pkg::ProbePregShared : sph_tests_iso_pkg::ProbePreg;
-      else if (!sdb_ok_i[c])
-        cause = wait_i[c] ? sph_tests_iso_pkg::ProbeSdbShared : sph_tests_iso_pkg::ProbeSdb;
-      else if (outranked_i[c]) cause = sph_tests_iso_pkg::ProbeOutranked;
-      else cause = sph_tests_iso_pkg::ProbeLost;
-      sph_tests_iso_pkg::probe_rename(c, cause);
+  always @(posedge clk_i)
+    if (sph_tests_iso_pkg::probe_counting) begin
+      for (int c = 0; c < NumCtx; c++) begin
+        sph_tests_iso_pkg::probe_e cause;
+        if (take_i[c]) cause = sph_tests_iso_pkg::ProbeDispatch;
+        else if (!candidate_i[c]) cause = sph_tests_iso_pkg::ProbeEmpty;
+        else if (rob_full_i[c]) cause = sph_tests_iso_pkg::ProbeRob;
+        else if (crack_i[c].to_xlu && !xlu_ready_i[c]) cause = sph_tests_iso_pkg::ProbeXlu;
+        else if (!rs_ok_i[c])
+          cause = wait_i[c] ? sph_tests_iso_pkg::ProbeRsShared : sph_tests_iso_pkg::ProbeRs;
+        else if (!preg_ok_i[c])
+          cause = wait_i[c] ? sph_tests_iso_pkg::ProbePregShared : sph_tests_iso_pkg::ProbePreg;
+        else if (!sdb_ok_i[c])
+          cause = wait_i[c] ? sph_tests_iso_pkg::ProbeSdbShared : sph_tests_iso_pkg::ProbeSdb;
+        else if (outranked_i[c]) cause = sph_tests_iso_pkg::ProbeOutranked;
+        else cause = sph_tests_iso_pkg::ProbeLost;
+        sph_tests_iso_pkg::probe_rename(c, cause);
+      end
     end
-  end
 
 endmodule
 
@@ -51,16 +52,17 @@ module sph_iso_issue_probe
 );
 
   // Count cycles in which the core offers and decode refuses
-  always @(posedge clk_i) begin
-    if (core_valid_i && !core_ready_i) begin
-      if (!iq_room_i) sph_tests_iso_pkg::probe_issue(ctx_i, sph_tests_iso_pkg::ProbeIqFull);
-      else if (mem_opcode_i && !desc_ready_i)
-        sph_tests_iso_pkg::probe_issue(ctx_i, sph_tests_iso_pkg::ProbeMoqFull);
-      else sph_tests_iso_pkg::probe_issue(ctx_i, sph_tests_iso_pkg::ProbeOtherRefuse);
-    end else if (!core_valid_i) begin
-      sph_tests_iso_pkg::probe_issue(ctx_i, sph_tests_iso_pkg::ProbeNoOffer);
+  always @(posedge clk_i)
+    if (sph_tests_iso_pkg::probe_counting) begin
+      if (core_valid_i && !core_ready_i) begin
+        if (!iq_room_i) sph_tests_iso_pkg::probe_issue(ctx_i, sph_tests_iso_pkg::ProbeIqFull);
+        else if (mem_opcode_i && !desc_ready_i)
+          sph_tests_iso_pkg::probe_issue(ctx_i, sph_tests_iso_pkg::ProbeMoqFull);
+        else sph_tests_iso_pkg::probe_issue(ctx_i, sph_tests_iso_pkg::ProbeOtherRefuse);
+      end else if (!core_valid_i) begin
+        sph_tests_iso_pkg::probe_issue(ctx_i, sph_tests_iso_pkg::ProbeNoOffer);
+      end
     end
-  end
 
 endmodule
 
@@ -80,20 +82,21 @@ module sph_iso_rob_probe
 );
 
   // Sort what the head waits for
-  always @(posedge clk_i) begin
-    sph_tests_iso_pkg::probe_rob_count(int'(ctx_i), int'(count_i));
-    if (!commit_i && head_valid_i) begin
-      if (lsq_pending_i && store_i)
-        sph_tests_iso_pkg::probe_rob(int'(ctx_i), sph_tests_iso_pkg::ProbeHeadStore);
-      else if (lsq_pending_i && mem_i)
-        sph_tests_iso_pkg::probe_rob(int'(ctx_i), sph_tests_iso_pkg::ProbeHeadLoad);
-      else if (xlu_pending_i)
-        sph_tests_iso_pkg::probe_rob(int'(ctx_i), sph_tests_iso_pkg::ProbeHeadXlu);
-      else if (lg_pending_i)
-        sph_tests_iso_pkg::probe_rob(int'(ctx_i), sph_tests_iso_pkg::ProbeHeadLg);
-      else sph_tests_iso_pkg::probe_rob(int'(ctx_i), sph_tests_iso_pkg::ProbeHeadOther);
+  always @(posedge clk_i)
+    if (sph_tests_iso_pkg::probe_counting) begin
+      sph_tests_iso_pkg::probe_rob_count(int'(ctx_i), int'(count_i));
+      if (!commit_i && head_valid_i) begin
+        if (lsq_pending_i && store_i)
+          sph_tests_iso_pkg::probe_rob(int'(ctx_i), sph_tests_iso_pkg::ProbeHeadStore);
+        else if (lsq_pending_i && mem_i)
+          sph_tests_iso_pkg::probe_rob(int'(ctx_i), sph_tests_iso_pkg::ProbeHeadLoad);
+        else if (xlu_pending_i)
+          sph_tests_iso_pkg::probe_rob(int'(ctx_i), sph_tests_iso_pkg::ProbeHeadXlu);
+        else if (lg_pending_i)
+          sph_tests_iso_pkg::probe_rob(int'(ctx_i), sph_tests_iso_pkg::ProbeHeadLg);
+        else sph_tests_iso_pkg::probe_rob(int'(ctx_i), sph_tests_iso_pkg::ProbeHeadOther);
+      end
     end
-  end
 
 endmodule
 
@@ -144,19 +147,20 @@ module sph_iso_store_probe
 );
 
   // Count held and committed store data slots per context
-  always @(posedge clk_i) begin
-    int held[NumCtx];
-    int done[NumCtx];
-    foreach (held[c]) begin
-      held[c] = 0;
-      done[c] = 0;
+  always @(posedge clk_i)
+    if (sph_tests_iso_pkg::probe_counting) begin
+      int held[NumCtx];
+      int done[NumCtx];
+      foreach (held[c]) begin
+        held[c] = 0;
+        done[c] = 0;
+      end
+      for (int s = 0; s < NumSdbSlots; s++) begin
+        if (valid_i[s]) held[int'(ctx_i[s])]++;
+        if (valid_i[s] && committed_i[s]) done[int'(ctx_i[s])]++;
+      end
+      foreach (held[c]) sph_tests_iso_pkg::probe_slots(c, held[c], done[c]);
     end
-    for (int s = 0; s < NumSdbSlots; s++) begin
-      if (valid_i[s]) held[int'(ctx_i[s])]++;
-      if (valid_i[s] && committed_i[s]) done[int'(ctx_i[s])]++;
-    end
-    foreach (held[c]) sph_tests_iso_pkg::probe_slots(c, held[c], done[c]);
-  end
 
 endmodule
 
@@ -169,7 +173,9 @@ module sph_iso_drain_probe
 );
 
   // Count the drain's cycles in each state
-  always @(posedge clk_i) sph_tests_iso_pkg::probe_drain(int'(ctx_i), int'(state_i));
+  always @(posedge clk_i)
+    if (sph_tests_iso_pkg::probe_counting)
+      sph_tests_iso_pkg::probe_drain(int'(ctx_i), int'(state_i));
 
 endmodule
 
@@ -197,10 +203,11 @@ module sph_iso_tracker_probe
 );
 
   // Count read trackers held and cycles spent waiting for one, per context
-  always @(posedge clk_i) begin
-    for (int c = 0; c < NumCtx; c++)
-    sph_tests_iso_pkg::probe_trackers(c, int'(held_i[c]), wait_i[c]);
-  end
+  always @(posedge clk_i)
+    if (sph_tests_iso_pkg::probe_counting) begin
+      for (int c = 0; c < NumCtx; c++)
+      sph_tests_iso_pkg::probe_trackers(c, int'(held_i[c]), wait_i[c]);
+    end
 
 endmodule
 
