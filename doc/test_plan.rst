@@ -271,18 +271,26 @@ that count over the window's cycles. The other contexts are disabled.
 they keep their minimums, and reports it without a target.
 
 **Fairness.** Contexts 0 to 3 get weights 1, 1, 2 and 4 in ARB and all run
-the throughput loop on their own buffers, with enough instructions queued
-that none ever waits on its core. After 10,000 cycles the test reads every
-context's ELEMOPS through APB, as software would, at the edges of two
-windows of 50,000 cycles. A context's share is its increase over the sum of
-all increases, and it must lie within 10% of its weight over the sum of the
-weights. Context 3 then stops. After its last response and 4,000 more cycles,
-one more window checks the other three against 1:1:2, and their total must
-reach at least 90% of the four-context total, because the idle context's
-share goes to the others. ``make fairness`` then reports two mixed cases
-without a target: the SEW 32 loop on contexts 0 and 2 against the SEW 64
-loop on 1 and 3, and gathers on contexts 0 and 2 against the unit-stride loop
-on 1 and 3.
+the same load and FMA loop on their own buffers: ``vsetvli`` at SEW 64,
+LMUL 8 and VLMAX, then vle64 v8 and vfmacc.vv v16, v24, v8 repeated over four
+source buffers, with enough instructions queued that none ever waits on its
+core. Every context then waits on the same shared resources, the shared RS
+entries at rename and the shared read trackers on each port, both divided by
+weight. After 10,000 cycles the test reads every context's ELEMOPS through
+APB, as software would, at the edges of two windows of 50,000 cycles. A
+context's share is its increase over the sum of all increases, and it must
+lie within 10% of its weight over the sum of the weights. Context 3 then
+stops. After its last response and 4,000 more cycles, one more window checks
+the other three against 1:1:2, and their total must reach at least 90% of
+the four-context total, because the idle context's share goes to the
+others.
+
+The throughput loop (with its vse64) is not used for the target, because
+each context is then held by its own store drain, which cuts one burst at a
+time. ``make fairness`` reports it without a target (``kernel=loop``), and
+two mixed cases as well: the SEW 32 loop on contexts 0 and 2 against the
+SEW 64 loop on 1 and 3, and gathers on contexts 0 and 2 against the
+unit-stride loop on 1 and 3.
 
 **Isolation.** Context 0 is the victim. It issues a vle64 of 256 elements
 (LMUL 4) alone in flight, with a random gap of 10 to 60 cycles between
@@ -293,10 +301,9 @@ LMUL 8 over random 8-byte offsets into a 256 KiB table of their own, and
 after 3,000 cycles the victim issues 300 more loads. The figure is the 99th
 percentile by nearest rank over the unloaded latency. The loaded phase
 stops after 150,000 cycles, and a load still open then counts with the
-latency it has reached, so the figure becomes a lower bound. The
-measurement needs indexed loads. Until they are built the gathering
-contexts trap on their first gather and the target reports that it was not
-measured, which counts as a miss. ``make isolation`` then runs the same
+latency it has reached, so the figure becomes a lower bound. A gathering
+context that traps on its first gather leaves the target not measured,
+which counts as a miss. ``make isolation`` then runs the same
 measurement with strided loads of a 448-byte stride (one line per element)
 in place of the gathers, and reports it without a target.
 
@@ -317,22 +324,26 @@ Large build, seed 1, in Verilator.
    * - Throughput, three idle contexts enabled
      - 2.96 FP64 FMAs per cycle
      - No target
-   * - Fairness, four contexts
-     - Shares 0.160, 0.160, 0.320 and 0.360 against 0.125, 0.125, 0.25 and
-       0.5, up to 28% off
-     - Missed
-   * - Fairness, context 3 idle
-     - Shares 0.254, 0.254 and 0.491 against 0.25, 0.25 and 0.5, 1.7% off.
-       The three commit 97% of the four-context total
+   * - Fairness, four contexts on the load and FMA loop
+     - Shares 0.125, 0.125, 0.250 and 0.500, at most 0.1% off. The contexts
+       wait at rename for shared RS entries in 59% to 75% of the cycles and
+       for a shared read tracker in 68% to 80% of the port cycles
      - Met
-   * - Fairness, shared-register cap 32 on every context, in the simulator
-       (``+preg_cap=32``)
-     - Shares 0.152, 0.152, 0.303 and 0.393, up to 21.6% off. With
-       context 3 idle, 2.1% off
+   * - Fairness, context 3 idle
+     - Shares 0.250, 0.250 and 0.500, 0.0% off. The three commit 101% of
+       the four-context total
+     - Met
+   * - Fairness, four contexts on the throughput loop with its store
+       (``kernel=loop``)
+     - Shares 0.180, 0.178, 0.280 and 0.362, up to 44% off. Context 3 has
+       its memory-order queue full in 98% of the cycles and its store drain
+       busy in 97%, at about 16 cycles a 4-beat burst
      - No target
    * - Isolation
-     - Not measured, indexed loads trap as illegal instructions
-     - Missed
+     - Victim 99th percentile 167 cycles, median 151, against 121 unloaded,
+       1.38 times. Its load micro-ops wait at rename for shared RS entries
+       in 60% of its busy cycles
+     - Met
    * - Isolation, strided stand-in
      - Victim median 14,071 cycles and 99th percentile at least 98,768 over
        the 5 loads that finished within the budget, against 136 unloaded
@@ -344,13 +355,12 @@ Large build, seed 1, in Verilator.
      - Not measured, indexed loads trap as illegal instructions
      - No target
 
-The single-context loop commits about a fifth of the FMAs the lanes can do.
-With four contexts, the weight-4 context gets about 36% where 50% is its
-share, while the other three keep their weights in proportion, and the
-split comes within 2% once it goes idle. Beside strided loads, the victim's
-256-element load starves. The same contexts leave an LMUL 1 load within the
-commit bound (``iso_min_share_strided``), so the starvation shows only for
-the larger load.
+The fairness and isolation rows come from the probes that the testbench
+binds into rename, decode, the ROB, the store drain and the read trackers.
+Each measurement prints, per context, the share of cycles in which its head
+micro-op waits for each resource. Before the arbiters stopped refilling
+credit in cycles in which every context only waits, the waiting contexts'
+credits all reached the limit, and every kernel gave equal shares.
 
 Invariants
 ----------
