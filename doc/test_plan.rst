@@ -344,14 +344,15 @@ Large build, seed 1, in Verilator.
        1.38 times. Its load micro-ops wait at rename for shared RS entries
        in 60% of its busy cycles
      - Met
-   * - Isolation, strided stand-in
+   * - Isolation, strided stand-in, previous release, not run again
      - Victim median 14,071 cycles and 99th percentile at least 98,768 over
        the 5 loads that finished within the budget, against 136 unloaded
      - No target
-   * - Mixed, SEW 32 loop on contexts 0 and 2 against SEW 64 on 1 and 3
+   * - Mixed, SEW 32 loop on contexts 0 and 2 against SEW 64 on 1 and 3,
+       previous release, not run again
      - Shares 0.209, 0.104, 0.416 and 0.271
      - No target
-   * - Mixed, gathers against unit-stride
+   * - Mixed, gathers against unit-stride, previous release, not run again
      - Not measured, indexed loads trap as illegal instructions
      - No target
 
