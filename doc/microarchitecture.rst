@@ -393,6 +393,13 @@ for the shared part. The LSQ reports the same for store data slots on
 
 A context without a request keeps its credit but gains nothing past its burst
 credit (``ARB[15:8]``). Credits are held in 10 bits and saturate at 1023.
+Every weighted arbiter (rename, RS select, the XLU's read port, the store data
+buffer's read port, and tracker allocation and the return crossbar on each
+port) refills credit only in a cycle in which some context requests and none
+has the credit for it. Waiting contexts gain their weight with each such
+refill, but a cycle in which every context only waits is not a round. This
+keeps the waiting contexts' credits apart, because credits that all reach the
+limit would leave the grants in plain turn.
 
 Memory descriptors
 ------------------
@@ -736,6 +743,12 @@ source rows and the four old rows), so beside a long ``vfredosum`` of
 another context, with no third context, its latency grows by at most
 ``4m + 5`` cycles over its unloaded latency (``xlu_osum_neighbour`` measures
 it).
+
+The mask step of a masked lane micro-op is a read step like any other, so it
+waits behind the read grants of every context that requests the port. The
+commit bound of a context inside its minimums therefore carries a cross-lane
+term for masked work, worked out in the interface guide (section "Progress
+within the minimums").
 
 Sorter
 ------

@@ -551,6 +551,14 @@ every response, register and memory byte.
    * - ``iso_min_share_strided``
      - The same, with the other contexts running strided loads that touch
        one line per element.
+   * - ``iso_min_share_xlu``
+     - The same, with the other contexts running ``vrgather.vv`` at LMUL 8
+       on registers and their shared-register caps set to 0, and context 0
+       also issuing a masked ``vadd.vv`` at LMUL 1, whose mask step goes
+       through the cross-lane unit. The masked add's latency must not exceed
+       the commit bound of the interface guide (section "Progress within the
+       minimums") with its cross-lane term, worked out from the weights and
+       burst credits that the test configures.
    * - ``iso_reg_owner``
      - Every context loads its own data into all 32 registers and then keeps
        many LMUL 8 destinations renamed at once, while the shared-register
@@ -580,12 +588,13 @@ every response, register and memory byte.
        data channel is ready, and APB reads a register. Every limit and
        counter must read its reset value before the contexts run again.
 
-The specification states no number for the commit bound of a context inside
-its minimums. ``iso_min_share_commit`` takes the instruction's worst
-unloaded latency, multiplies it by the sum of the active weights over the
-context's own weight, and adds one memory latency. That is the latency
-the instruction would have if every arbitrated step gave it only its
-weighted share, plus one round trip queued behind the other contexts.
+For the load, the add and the store, the three ``iso_min_share`` tests take
+the instruction's worst unloaded latency, multiply it by the sum of the
+active weights over the context's own weight, and add one memory latency.
+That is the latency the instruction would have if every arbitrated step gave
+it only its weighted share, plus one round trip queued behind the other
+contexts. The masked add of ``iso_min_share_xlu`` is checked against the
+stated bound itself.
 
 Planned tests
 -------------
@@ -650,18 +659,26 @@ that count over the window's cycles. The other contexts are disabled.
 they keep their minimums, and reports it without a target.
 
 **Fairness.** Contexts 0 to 3 get weights 1, 1, 2 and 4 in ARB and all run
-the throughput loop on their own buffers, with enough instructions queued
-that none ever waits on its core. After 10,000 cycles the test reads every
-context's ELEMOPS through APB, as software would, at the edges of two
-windows of 50,000 cycles. A context's share is its increase over the sum of
-all increases, and it must lie within 10% of its weight over the sum of the
-weights. Context 3 then stops. After its last response and 4,000 more cycles,
-one more window checks the other three against 1:1:2, and their total must
-reach at least 90% of the four-context total, because the idle context's
-share goes to the others. ``make fairness`` then reports two mixed cases
-without a target: the SEW 32 loop on contexts 0 and 2 against the SEW 64
-loop on 1 and 3, and gathers on contexts 0 and 2 against the unit-stride loop
-on 1 and 3.
+the same load and FMA loop on their own buffers: ``vsetvli`` at SEW 64,
+LMUL 8 and VLMAX, then vle64 v8 and vfmacc.vv v16, v24, v8 repeated over four
+source buffers, with enough instructions queued that none ever waits on its
+core. Every context then waits on the same shared resources, the shared RS
+entries at rename and the shared read trackers on each port, both divided by
+weight. After 10,000 cycles the test reads every context's ELEMOPS through
+APB, as software would, at the edges of two windows of 50,000 cycles. A
+context's share is its increase over the sum of all increases, and it must
+lie within 10% of its weight over the sum of the weights. Context 3 then
+stops. After its last response and 4,000 more cycles, one more window checks
+the other three against 1:1:2, and their total must reach at least 90% of
+the four-context total, because the idle context's share goes to the
+others.
+
+The throughput loop (with its vse64) is not used for the target, because
+each context is then held by its own store drain, which cuts one burst at a
+time. ``make fairness`` reports it without a target (``kernel=loop``), and
+two mixed cases as well: the SEW 32 loop on contexts 0 and 2 against the
+SEW 64 loop on 1 and 3, and gathers on contexts 0 and 2 against the
+unit-stride loop on 1 and 3.
 
 **Isolation.** Context 0 is the victim. It issues a vle64 of 256 elements
 (LMUL 4) alone in flight, with a random gap of 10 to 60 cycles between
@@ -672,10 +689,9 @@ LMUL 8 over random 8-byte offsets into a 256 KiB table of their own, and
 after 3,000 cycles the victim issues 300 more loads. The figure is the 99th
 percentile by nearest rank over the unloaded latency. The loaded phase
 stops after 150,000 cycles, and a load still open then counts with the
-latency it has reached, so the figure becomes a lower bound. The
-measurement needs indexed loads. Until they are built the gathering
-contexts trap on their first gather and the target reports that it was not
-measured, which counts as a miss. ``make isolation`` then runs the same
+latency it has reached, so the figure becomes a lower bound. A gathering
+context that traps on its first gather leaves the target not measured,
+which counts as a miss. ``make isolation`` then runs the same
 measurement with strided loads of a 448-byte stride (one line per element)
 in place of the gathers, and reports it without a target.
 
@@ -708,23 +724,27 @@ Large build, seed 1, in Verilator.
    * - Throughput, three idle contexts enabled
      - 2.96 FP64 FMAs per cycle
      - No target
-   * - Fairness, four contexts
-     - Shares 0.160, 0.160, 0.320 and 0.360 against 0.125, 0.125, 0.25 and
-       0.5, up to 28% off
-     - Missed
-   * - Fairness, context 3 idle
-     - Shares 0.254, 0.254 and 0.491 against 0.25, 0.25 and 0.5, 1.7% off.
-       The three commit 97% of the four-context total
+   * - Fairness, four contexts on the load and FMA loop
+     - Shares 0.125, 0.125, 0.250 and 0.500, at most 0.1% off. The contexts
+       wait at rename for shared RS entries in 59% to 75% of the cycles and
+       for a shared read tracker in 68% to 80% of the port cycles
      - Met
-   * - Fairness, shared-register cap 32 on every context, in the simulator
-       (``+preg_cap=32``)
-     - Shares 0.152, 0.152, 0.303 and 0.393, up to 21.6% off. With
-       context 3 idle, 2.1% off
+   * - Fairness, context 3 idle
+     - Shares 0.250, 0.250 and 0.500, 0.0% off. The three commit 101% of
+       the four-context total
+     - Met
+   * - Fairness, four contexts on the throughput loop with its store
+       (``kernel=loop``)
+     - Shares 0.180, 0.178, 0.280 and 0.362, up to 44% off. Context 3 has
+       its memory-order queue full in 98% of the cycles and its store drain
+       busy in 97%, at about 16 cycles a 4-beat burst
      - No target
    * - Isolation
-     - Not measured, indexed loads trap as illegal instructions
-     - Missed
-   * - Isolation, strided stand-in
+     - Victim 99th percentile 167 cycles, median 151, against 121 unloaded,
+       1.38 times. Its load micro-ops wait at rename for shared RS entries
+       in 60% of its busy cycles
+     - Met
+   * - Isolation, strided stand-in, previous release, not run again
      - Victim median 14,071 cycles and 99th percentile at least 98,768 over
        the 5 loads that finished within the budget, against 136 unloaded
      - No target
@@ -732,20 +752,20 @@ Large build, seed 1, in Verilator.
      - 0.800 requests per distinct line, 16,547 ARs for 20,674 lines in
        1,899 groups. The ARs carry 20,674 beats, one per distinct line
      - Met
-   * - Mixed, SEW 32 loop on contexts 0 and 2 against SEW 64 on 1 and 3
+   * - Mixed, SEW 32 loop on contexts 0 and 2 against SEW 64 on 1 and 3,
+       previous release, not run again
      - Shares 0.209, 0.104, 0.416 and 0.271
      - No target
-   * - Mixed, gathers against unit-stride
+   * - Mixed, gathers against unit-stride, previous release, not run again
      - Not measured, indexed loads trap as illegal instructions
      - No target
 
-The single-context loop commits about a fifth of the FMAs the lanes can do.
-With four contexts, the weight-4 context gets about 36% where 50% is its
-share, while the other three keep their weights in proportion, and the
-split comes within 2% once it goes idle. Beside strided loads, the victim's
-256-element load starves. The same contexts leave an LMUL 1 load within the
-commit bound (``iso_min_share_strided``), so the starvation shows only for
-the larger load.
+The fairness and isolation rows come from the probes that the testbench
+binds into rename, decode, the ROB, the store drain and the read trackers.
+Each measurement prints, per context, the share of cycles in which its head
+micro-op waits for each resource. Before the arbiters stopped refilling
+credit in cycles in which every context only waits, the waiting contexts'
+credits all reached the limit, and every kernel gave equal shares.
 
 Invariants
 ----------
