@@ -35,8 +35,8 @@ module sph_xlu_fred
 );
 
   localparam int HalfW = 32;
-  localparam int FmaStages = 6;
-  localparam int MiscStages = 2;
+  localparam int FmaStages = 7;
+  localparam int MiscStages = 3;
   localparam int HalfIdxW = $clog2(RowHalves);
   localparam logic [WordW-1:0] One64 = 64'h3ff0_0000_0000_0000;
   localparam logic [HalfW-1:0] One32 = 32'h3f80_0000;
@@ -82,10 +82,9 @@ module sph_xlu_fred
       end
     end
 
-    assign has_next[c] = |candidates;
-    assign can_issue[c] = buf_valid_q[c] && has_next[c] && !inflight_q[c] && is_live(
-        1'b1, ctx_t'(c), buf_epoch_q[c], ctu_all_flush_i.valid, ctu_all_flush_i.ctx, ctu_all_epoch_i
-    );
+    assign has_next[c]  = |candidates;
+    // A flush clears the buffer, so an element sent in the flush cycle is dropped at the end
+    assign can_issue[c] = buf_valid_q[c] && has_next[c] && !inflight_q[c];
   end
 
   // Take turns between contexts, one element a cycle
@@ -123,6 +122,37 @@ module sph_xlu_fred
   assign issue_word = buf_data_q[issue_ctx][next_idx[issue_ctx][HalfIdxW-1:1]*WordW+:WordW];
   assign issue_acc = acc_q[issue_ctx];
 
+  // Register the operands ahead of the datapaths
+  logic op_fma_q;
+  logic op_misc_q;
+  logic op_sew64_q;
+  op_e op_op_q;
+  logic [2:0] op_frm_q;
+  logic [WordW-1:0] op_word_q;
+  logic [HalfW-1:0] op_half_q;
+  xlen_t op_acc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_fma_q  <= 1'b0;
+      op_misc_q <= 1'b0;
+    end else begin
+      op_fma_q  <= issue && !issue_minmax;
+      op_misc_q <= issue && issue_minmax;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      op_sew64_q <= issue_sew64;
+      op_op_q <= issue_op;
+      op_frm_q <= issue_frm;
+      op_word_q <= issue_word;
+      op_half_q <= issue_half;
+      op_acc_q <= issue_acc;
+    end
+  end
+
   // Add in the FMA, min and max in the FP misc datapath
   logic fma64_valid;
   logic fma32_valid;
@@ -138,11 +168,11 @@ module sph_xlu_fred
   fflags_t misc32_flags;
   op_e misc_op;
 
-  assign fma64_valid = issue && !issue_minmax && issue_sew64;
-  assign fma32_valid = issue && !issue_minmax && !issue_sew64;
-  assign misc64_valid = issue && issue_minmax && issue_sew64;
-  assign misc32_valid = issue && issue_minmax && !issue_sew64;
-  assign misc_op = (issue_op == OpFredmin) ? OpFmin : OpFmax;
+  assign fma64_valid = op_fma_q && op_sew64_q;
+  assign fma32_valid = op_fma_q && !op_sew64_q;
+  assign misc64_valid = op_misc_q && op_sew64_q;
+  assign misc32_valid = op_misc_q && !op_sew64_q;
+  assign misc_op = (op_op_q == OpFredmin) ? OpFmin : OpFmax;
 
   sph_lg_fma #(
       .ExpW(11),
@@ -151,13 +181,13 @@ module sph_xlu_fred
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .in_valid_i   (fma64_valid),
-      .rm_i         (issue_frm),
+      .rm_i         (op_frm_q),
       .neg_product_i(1'b0),
       .neg_addend_i (1'b0),
       .mul_only_i   (1'b0),
-      .a_i          (issue_word),
+      .a_i          (op_word_q),
       .b_i          (One64),
-      .c_i          (issue_acc),
+      .c_i          (op_acc_q),
       .result_o     (fma64_result),
       .flags_o      (fma64_flags)
   );
@@ -169,13 +199,13 @@ module sph_xlu_fred
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .in_valid_i   (fma32_valid),
-      .rm_i         (issue_frm),
+      .rm_i         (op_frm_q),
       .neg_product_i(1'b0),
       .neg_addend_i (1'b0),
       .mul_only_i   (1'b0),
-      .a_i          (issue_half),
+      .a_i          (op_half_q),
       .b_i          (One32),
-      .c_i          (issue_acc[HalfW-1:0]),
+      .c_i          (op_acc_q[HalfW-1:0]),
       .result_o     (fma32_result),
       .flags_o      (fma32_flags)
   );
@@ -188,9 +218,9 @@ module sph_xlu_fred
       .rst_ni    (rst_ni),
       .in_valid_i(misc64_valid),
       .op_i      (misc_op),
-      .rm_i      (issue_frm),
-      .op1_i     (issue_acc),
-      .vs2_i     (issue_word),
+      .rm_i      (op_frm_q),
+      .op1_i     (op_acc_q),
+      .vs2_i     (op_word_q),
       .result_o  (misc64_result),
       .flags_o   (misc64_flags)
   );
@@ -203,9 +233,9 @@ module sph_xlu_fred
       .rst_ni    (rst_ni),
       .in_valid_i(misc32_valid),
       .op_i      (misc_op),
-      .rm_i      (issue_frm),
-      .op1_i     (issue_acc[HalfW-1:0]),
-      .vs2_i     (issue_half),
+      .rm_i      (op_frm_q),
+      .op1_i     (op_acc_q[HalfW-1:0]),
+      .vs2_i     (op_half_q),
       .result_o  (misc32_result),
       .flags_o   (misc32_flags)
   );
@@ -227,8 +257,8 @@ module sph_xlu_fred
       fma_q  <= '0;
       misc_q <= '0;
     end else begin
-      fma_q[0]  <= (fma64_valid || fma32_valid) ? issue_flight : '0;
-      misc_q[0] <= (misc64_valid || misc32_valid) ? issue_flight : '0;
+      fma_q[0]  <= (issue && !issue_minmax) ? issue_flight : '0;
+      misc_q[0] <= (issue && issue_minmax) ? issue_flight : '0;
       for (int s = 1; s < FmaStages; s++) fma_q[s] <= fma_q[s-1];
       for (int s = 1; s < MiscStages; s++) misc_q[s] <= misc_q[s-1];
     end
@@ -245,6 +275,9 @@ module sph_xlu_fred
   assign misc_value = misc_done.sew64 ? misc64_result : XlenW'(misc32_result);
 
   // Update buffers, accumulators and the in-flight bit per context
+  logic [NumCtx-1:0] fma_live;
+  logic [NumCtx-1:0] misc_live;
+
   for (genvar c = 0; c < NumCtx; c++) begin : g_ctx
     logic flushed;
     logic load;
@@ -273,6 +306,9 @@ module sph_xlu_fred
         ctu_all_flush_i.ctx,
         ctu_all_epoch_i
     );
+
+    assign fma_live[c] = fma_here;
+    assign misc_live[c] = misc_here;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -351,8 +387,8 @@ module sph_xlu_fred
 
     always_comb begin
       flags_new = '0;
-      if (fma_done.valid && (fma_done.ctx == ctx_t'(c))) flags_new = flags_new | fma_flags;
-      if (misc_done.valid && (misc_done.ctx == ctx_t'(c))) flags_new = flags_new | misc_flags;
+      if (fma_live[c]) flags_new = flags_new | fma_flags;
+      if (misc_live[c]) flags_new = flags_new | misc_flags;
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
