@@ -72,6 +72,27 @@ module sph_xlu_scalar
     end
   end
 
+  // Register the counted bits before the word counts
+  stage_t s0_q;
+  xlen_t s0_element_q;
+  logic [RowW-1:0] s0_counted_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s0_q <= '0;
+    end else begin
+      s0_q <= in_stage;
+      s0_q.valid <= is_live(in_stage, ctu_all_flush_i, ctu_all_epoch_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i) begin
+      s0_element_q <= element;
+      s0_counted_q <= counted;
+    end
+  end
+
   // Count and find per word
   stage_t s1_q;
   xlen_t s1_element_q;
@@ -83,8 +104,8 @@ module sph_xlu_scalar
     if (!rst_ni) begin
       s1_q <= '0;
     end else begin
-      s1_q <= in_stage;
-      s1_q.valid <= is_live(in_stage, ctu_all_flush_i, ctu_all_epoch_i);
+      s1_q <= s0_q;
+      s1_q.valid <= is_live(s0_q, ctu_all_flush_i, ctu_all_epoch_i);
     end
   end
 
@@ -93,7 +114,7 @@ module sph_xlu_scalar
     logic [CountW-1:0] count;
     logic [  BitW-1:0] first;
 
-    assign word = counted[w*WordW+:WordW];
+    assign word = s0_counted_q[w*WordW+:WordW];
 
     always_comb begin
       count = '0;
@@ -105,7 +126,7 @@ module sph_xlu_scalar
     end
 
     always_ff @(posedge clk_i) begin
-      if (in_valid_i) begin
+      if (s0_q.valid) begin
         s1_count_q[w] <= count;
         s1_any_q[w]   <= |word;
         s1_first_q[w] <= first;
@@ -114,7 +135,7 @@ module sph_xlu_scalar
   end
 
   always_ff @(posedge clk_i) begin
-    if (in_valid_i) s1_element_q <= element;
+    if (s0_q.valid) s1_element_q <= s0_element_q;
   end
 
   // Sum the counts and pick the lowest word with a set bit
@@ -148,8 +169,14 @@ module sph_xlu_scalar
       end
     end
 
-    assign busy_o[c]  = s1_q.valid && (s1_q.ctx == ctx_t'(c));
-    assign stale_o[c] = busy_o[c] && (s1_q.epoch != ctu_all_epoch_i[c]);
+    logic s0_here;
+    logic s1_here;
+
+    assign s0_here = s0_q.valid && (s0_q.ctx == ctx_t'(c));
+    assign s1_here = s1_q.valid && (s1_q.ctx == ctx_t'(c));
+    assign busy_o[c] = s0_here || s1_here;
+    assign stale_o[c] = (s0_here && (s0_q.epoch != ctu_all_epoch_i[c])) ||
+        (s1_here && (s1_q.epoch != ctu_all_epoch_i[c]));
   end
 
   assign result_o = result_q;
