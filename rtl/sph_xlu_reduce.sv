@@ -78,17 +78,60 @@ module sph_xlu_reduce
     return value;
   endfunction
 
+  // Form the carries with a parallel prefix of generate and propagate bits. Synthesis
+  // builds a ripple adder from the + operator, and merges carry-select halves back into one.
+  function automatic logic [XlenW:0] carries(xlen_t a, xlen_t b, logic carry_in);
+    xlen_t generate_bits;
+    xlen_t propagate_bits;
+    generate_bits = a & b;
+    propagate_bits = a ^ b;
+    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
+    for (int span = 1; span < XlenW; span = span * 2) begin
+      xlen_t generate_next;
+      xlen_t propagate_next;
+      generate_next  = generate_bits;
+      propagate_next = propagate_bits;
+      for (int i = span; i < XlenW; i++) begin
+        generate_next[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-span]);
+        propagate_next[i] = propagate_bits[i] & propagate_bits[i-span];
+      end
+      generate_bits  = generate_next;
+      propagate_bits = propagate_next;
+    end
+    return {generate_bits, carry_in};
+  endfunction
+
+  // The carry out of the top bit is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic xlen_t add(xlen_t a, xlen_t b);
+    logic [XlenW:0] carry;
+    carry = carries(a, b, 1'b0);
+    return a ^ b ^ carry[XlenW-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Take the borrow of a - b, with the sign bits flipped for a signed order
+  function automatic logic less(xlen_t a, xlen_t b, logic signed_order);
+    xlen_t a_biased;
+    xlen_t b_biased;
+    logic [XlenW:0] carry;
+    a_biased = {a[XlenW-1] ^ signed_order, a[XlenW-2:0]};
+    b_biased = {b[XlenW-1] ^ signed_order, b[XlenW-2:0]};
+    carry = carries(a_biased, ~b_biased, 1'b1);
+    return !carry[XlenW];
+  endfunction
+
   function automatic xlen_t combine(op_e op, xlen_t a, xlen_t b);
     xlen_t value;
+    logic  a_less;
+    a_less = less(a, b, (op == OpRedmin) || (op == OpRedmax));
     case (op)
-      OpRedand:  value = a & b;
-      OpRedor:   value = a | b;
-      OpRedxor:  value = a ^ b;
-      OpRedminu: value = (a < b) ? a : b;
-      OpRedmaxu: value = (a < b) ? b : a;
-      OpRedmin:  value = ($signed(a) < $signed(b)) ? a : b;
-      OpRedmax:  value = ($signed(a) < $signed(b)) ? b : a;
-      default:   value = a + b;
+      OpRedand: value = a & b;
+      OpRedor: value = a | b;
+      OpRedxor: value = a ^ b;
+      OpRedminu, OpRedmin: value = a_less ? a : b;
+      OpRedmaxu, OpRedmax: value = a_less ? b : a;
+      default: value = add(a, b);
     endcase
     return value;
   endfunction
