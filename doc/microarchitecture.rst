@@ -551,10 +551,12 @@ A read step is offered to arbitration only when its row is ready in every
 lane group. Each cycle the XLU grants one read among the contexts by
 weighted deficit arbitration (cost one row, the ``weight`` and
 ``burst_credit`` of the context's configuration) and sends it to every lane
-group at once. The lane groups answer in order, all in the same cycle, and
-a returned row is routed by a tag that names its context, use and row. At
-most 4 reads and copy writes are outstanding together, and a copy write goes
-to every lane group at once with all halves enabled.
+group at once. The lane groups answer in order, all in the same cycle. A
+returned row is registered with its tag, which names its context, use and
+row, and is routed in the next cycle. At most 4 reads and copy writes are
+outstanding together, a read counting until its registered row has been
+routed, and a copy write goes to every lane group at once with all halves
+enabled.
 
 Compare bits arrive on ``lg_xlu_cmp`` (``cmp_bits_t``) in the cycle a
 compare row would have been written back. The lane group writes nothing to
@@ -578,7 +580,8 @@ FP reductions are sequential. A context's row waits in its own row buffer,
 and each cycle one context whose previous operation has returned sends its
 next active element, in element order, to an FMA (``x * 1.0 + acc``, 6
 cycles, rounded by the micro-op's ``frm``) or to the FP misc datapath for
-``vfredmin`` and ``vfredmax`` (2 cycles). The contexts take turns, so up to
+``vfredmin`` and ``vfredmax`` (2 cycles). The operands are registered on the
+way, so an add takes 7 cycles and a compare 3. The contexts take turns, so up to
 ``NumCtx`` reductions share the adder. The next row is read only after the
 buffer is empty.
 
@@ -600,8 +603,9 @@ it is below vl, which decode passes in ``scalar``. Destination row ``d`` of
 the group (``d = 4 x uop_idx + r``) takes the kept elements of ranks
 ``d x E`` to ``d x E + E - 1``, where ``E`` is the number of elements in a
 row (``2 x NumLanes`` at SEW 32, ``NumLanes`` at SEW 64). The context walks
-the source rows in order, one row per cycle, and keeps the rank of the first
-kept element of the row under the walk. A row whose kept elements all rank
+the source rows in order, one row per cycle after one cycle of set-up for
+each destination row, and keeps the rank of the first kept element of the
+row under the walk. A row whose kept elements all rank
 below the destination row is passed over without a read. The walk stops for
 this destination row at the first row whose first rank lies past it, or at
 the end of the group. A source row whose kept elements spill into the next
@@ -631,8 +635,8 @@ Latency beside an ordered sum
 
 A ``vfredosum`` of one context never holds the XLU for another context. It
 requests the read port once per row, only after its row buffer has drained
-and its previous read has returned (each active element takes at least 7
-cycles), and its adds leave the issue slot free in the 6 cycles each add is
+and its previous read has returned (each active element takes at least 8
+cycles), and its adds leave the issue slot free in the 7 cycles each add is
 in flight. Every read step of another
 context therefore waits at most one cycle for the ordered sum's read, on top
 of the arbitration among the contexts that do request. An integer reduction

@@ -43,6 +43,7 @@ module sph_xlu
   localparam int StepW = $clog2(NumSteps);
   localparam int HalfW = 32;
   localparam int Elems64 = MaxElemsPerReg / 2;
+  localparam int RankOffsetW = $clog2(8 * MaxElemsPerReg + 1) + 3;
 
   // Steps of a job, taken in this order and skipped when not needed
   localparam int StepMask = 0;
@@ -103,6 +104,10 @@ module sph_xlu
     use_e use_kind;
     logic [1:0] gather_use;
     logic [4:0] src;
+    logic sew64;
+    logic compress;
+    logic [RowHalves-1:0] halves;
+    logic [RankOffsetW-1:0] offset;
     row_t row;
   } tag_t;
 
@@ -199,6 +204,7 @@ module sph_xlu
   logic [NumCtx-1:0] arb_grant;
   logic arb_grant_valid;
   logic [TagCountW-1:0] tag_count_q;
+  logic ret_valid_q;
   logic [WqCountW-1:0] wq_count_q;
   logic rd_room;
   logic [NumCtx-1:0] tags_held;
@@ -245,6 +251,8 @@ module sph_xlu
   row_t [NumCtx-1:0] gather_row;
   logic [NumCtx-1:0][1:0] gather_use;
   logic [NumCtx-1:0][4:0] gather_src;
+  logic [NumCtx-1:0][RowHalves-1:0] gather_halves;
+  logic [NumCtx-1:0][RankOffsetW-1:0] gather_offset;
   logic [NumCtx-1:0] head_sew64;
   logic [NumCtx-1:0] head_by_scalar;
   logic [NumCtx-1:0] head_compress;
@@ -256,6 +264,14 @@ module sph_xlu
   logic [NumCtx-1:0][3:0] gather_count_q;
   preg_t [NumCtx-1:0][7:0] gather_table_q;
   logic [NumCtx-1:0][RowsPerReg-1:0][RowHalves-1:0] head_active;
+
+  // Rows ready in every lane group
+  logic [NumPregs-1:0][RowsPerReg-1:0] all_ready;
+
+  always_comb begin
+    all_ready = '1;
+    for (int g = 0; g < NumLg; g++) all_ready = all_ready & lg_xlu_ready_i[g];
+  end
 
   // Active halves of one row of a job: in the body and, when masked, set in v0
   /* verilator lint_off UNUSEDSIGNAL */
@@ -300,10 +316,23 @@ module sph_xlu
     logic closes;
     logic fred_wait;
 
+    job_t head_q;
+    job_t head_d;
+    logic head_load;
+
     assign job_push[c] = issue_xlu_valid_i && (issue_all_uop_i.ctx == ctx_t'(c)) && !flushed[c] &&
         (issue_all_uop_i.epoch == ctu_all_epoch_i[c]);
-    assign job_head[c] = job_q[job_rd_ptr_q];
+    assign job_head[c] = head_q;
     assign head_valid = (job_count_q[c] != '0);
+
+    // Keep a copy of the queue head in its own register to take the pointer mux off the steps
+    assign head_load = job_pop[c] || (job_push[c] && (job_count_q[c] == '0));
+    assign head_d = (job_pop[c] && (job_count_q[c] > JobCountW'(1))) ? job_q[job_rd_ptr_q+1'b1] :
+        issue_job;
+
+    always_ff @(posedge clk_i) begin
+      if (head_load) head_q <= head_d;
+    end
 
     // A compare's bits collect per context, so the next compare waits for the mask write
     assign closes = job_push[c] && (issue_job.kind inside {JobCompare, JobGather}) &&
@@ -313,9 +342,43 @@ module sph_xlu
         !closes && !(issue_xlu_valid_i && (issue_all_uop_i.ctx == ctx_t'(c)) &&
                      (job_count_q[c] == JobCountW'(JobDepth - 1)));
 
-    // Pick the first step still to do
-    assign todo = job_steps(job_head[c]) & ~done_q;
-    assign step = first_step(todo);
+    // Keep the first step still to do in a register. Its candidates are formed from
+    // registers, so that only the grant picks among them late in the cycle.
+    logic [StepW-1:0] step_q;
+    logic [StepW-1:0] step_d;
+    logic [StepW-1:0] step_after;
+    logic [StepW-1:0] step_queued;
+    logic [StepW-1:0] step_issued;
+    logic [StepW-1:0] step_restart;
+
+    always_comb begin
+      todo = job_steps(head_q) & ~done_q;
+      todo[step_q] = 1'b0;
+    end
+
+    assign step_after = first_step(todo);
+    assign step_queued = first_step(job_steps(job_q[job_rd_ptr_q+1'b1]));
+    assign step_issued = first_step(job_steps(issue_job));
+    assign step_restart = first_step(job_steps(head_q));
+    assign step = step_q;
+
+    always_comb begin
+      if (flushed[c]) begin
+        step_d = step_restart;
+      end else if (head_load) begin
+        step_d = (job_pop[c] && (job_count_q[c] > JobCountW'(1))) ? step_queued : step_issued;
+      end else if (step_done) begin
+        step_d = step_after;
+      end else begin
+        step_d = step_q;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) step_q <= StepW'(StepFinish);
+      else step_q <= step_d;
+    end
+
     assign is_read = (step < StepW'(StepDrain)) ||
         ((step >= StepW'(StepOld)) && (step < StepW'(StepGather)));
 
@@ -371,16 +434,8 @@ module sph_xlu
     end
 
     // Read only rows that are ready in every lane group
-    always_comb begin
-      rows_ready = 1'b1;
-      dest_ready = 1'b1;
-      for (int g = 0; g < NumLg; g++) begin
-        rows_ready = rows_ready && lg_xlu_ready_i[g][step_preg[c]][step_row[c]];
-        for (int r = 0; r < RowsPerReg; r++) begin
-          dest_ready = dest_ready && lg_xlu_ready_i[g][job_head[c].vd][r];
-        end
-      end
-    end
+    assign rows_ready = all_ready[step_preg[c]][step_row[c]];
+    assign dest_ready = &all_ready[job_head[c].vd];
 
     // An FP reduction reads its next row once the last one is consumed
     assign fred_wait = (step_use[c] == UseFred) && (fred_busy[c] || tags_held[c]);
@@ -509,7 +564,7 @@ module sph_xlu
   );
 
   // Send the read to every lane group at once, leaving room for its copy write
-  assign rd_room = (32'(tag_count_q) + 32'(wq_count_q)) < WqDepth;
+  assign rd_room = (32'(tag_count_q) + 32'(ret_valid_q) + 32'(wq_count_q)) < WqDepth;
   assign rd_fire = arb_grant_valid && (&lg_xlu_rd_ready_i) && rd_room;
 
   assign xlu_lg_rd_o.valid = rd_fire;
@@ -532,13 +587,45 @@ module sph_xlu
     tag_new.use_kind = step_use[rd_ctx];
     tag_new.gather_use = gather_use[rd_ctx];
     tag_new.src = gather_src[rd_ctx];
+    tag_new.sew64 = job_head[rd_ctx].sew64;
+    tag_new.compress = (job_head[rd_ctx].op == OpCompress);
+    tag_new.halves = gather_halves[rd_ctx];
+    tag_new.offset = gather_offset[rd_ctx];
     tag_new.row = step_row[rd_ctx];
   end
 
-  assign ret_valid = lg_xlu_rdata_valid_i[0];
-  assign ret_tag = tag_q[tag_rd_ptr_q];
-  assign ret_live = ret_valid && ret_tag.live && !flushed[ret_tag.ctx] &&
-      (ret_tag.epoch == ctu_all_epoch_i[ret_tag.ctx]);
+  logic in_valid;
+  tag_t in_tag;
+  logic in_live;
+
+  assign in_valid = lg_xlu_rdata_valid_i[0];
+  assign in_tag = tag_q[tag_rd_ptr_q];
+  assign in_live = in_valid && in_tag.live && !flushed[in_tag.ctx] &&
+      (in_tag.epoch == ctu_all_epoch_i[in_tag.ctx]);
+
+  // Register each returned row with its tag before it is routed
+  tag_t ret_tag_q;
+  logic [RowW-1:0] ret_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ret_valid_q <= 1'b0;
+    end else begin
+      ret_valid_q <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid) begin
+      ret_tag_q <= in_tag;
+      ret_tag_q.live <= in_live;
+      ret_data_q <= lg_xlu_rdata_i;
+    end
+  end
+
+  assign ret_valid = ret_valid_q;
+  assign ret_tag   = ret_tag_q;
+  assign ret_live  = ret_valid && ret_tag.live && !flushed[ret_tag.ctx];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -548,8 +635,8 @@ module sph_xlu
       tag_q <= '0;
     end else begin
       if (rd_fire) tag_wr_ptr_q <= tag_wr_ptr_q + 1'b1;
-      if (ret_valid) tag_rd_ptr_q <= tag_rd_ptr_q + 1'b1;
-      if (rd_fire != ret_valid) begin
+      if (in_valid) tag_rd_ptr_q <= tag_rd_ptr_q + 1'b1;
+      if (rd_fire != in_valid) begin
         tag_count_q <= rd_fire ? tag_count_q + 1'b1 : tag_count_q - 1'b1;
       end
 
@@ -557,7 +644,7 @@ module sph_xlu
       for (int t = 0; t < TagDepth; t++) begin
         if (flushed[tag_q[t].ctx]) tag_q[t].live <= 1'b0;
       end
-      if (ret_valid) tag_q[tag_rd_ptr_q].live <= 1'b0;
+      if (in_valid) tag_q[tag_rd_ptr_q].live <= 1'b0;
       if (rd_fire) tag_q[tag_wr_ptr_q] <= tag_new;
     end
   end
@@ -573,13 +660,17 @@ module sph_xlu
         tags_stale[tag_q[t].ctx] = 1'b1;
       end
     end
+    if (ret_valid && ret_tag.live) begin
+      tags_held[ret_tag.ctx] = 1'b1;
+      if (ret_tag.epoch != ctu_all_epoch_i[ret_tag.ctx]) tags_stale[ret_tag.ctx] = 1'b1;
+    end
   end
 
   // Returned row and the job it serves
   logic [RowW-1:0] ret_data;
   job_t ret_job;
 
-  assign ret_data = lg_xlu_rdata_i;
+  assign ret_data = ret_data_q;
   assign ret_job  = job_head[ret_tag.ctx];
 
   // Keep v0 for the job's later rows
@@ -697,37 +788,45 @@ module sph_xlu
   logic [RowW-1:0] gather_row_data;
 
   sph_xlu_gather u_gather (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (flushed),
-      .start_i     (gather_start),
-      .clear_i     (gather_clear),
-      .sew64_i     (head_sew64),
-      .by_scalar_i (head_by_scalar),
-      .compress_i  (head_compress),
-      .last_i      (head_last),
-      .uop_idx_i   (head_uop_idx),
-      .mask_i      (mask_q),
-      .scalar_i    (head_scalar),
-      .count_i     (gather_count_q),
-      .vs1_i       (head_vs1),
-      .old_i       (head_old),
-      .table_i     (gather_table_q),
-      .active_i    (head_active),
-      .want_o      (gather_want),
-      .preg_o      (gather_preg),
-      .row_o       (gather_row),
-      .use_o       (gather_use),
-      .src_o       (gather_src),
-      .grant_i     (gather_grant),
-      .reads_held_i(tags_held),
-      .done_o      (gather_done),
-      .ret_valid_i (ret_live && (ret_tag.use_kind == UseGather)),
-      .ret_ctx_i   (ret_tag.ctx),
-      .ret_use_i   (ret_tag.gather_use),
-      .ret_src_i   (ret_tag.src),
-      .ret_data_i  (ret_data),
-      .merged_o    (gather_row_data)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (flushed),
+      .start_i       (gather_start),
+      .clear_i       (gather_clear),
+      .sew64_i       (head_sew64),
+      .by_scalar_i   (head_by_scalar),
+      .compress_i    (head_compress),
+      .last_i        (head_last),
+      .uop_idx_i     (head_uop_idx),
+      .mask_i        (mask_q),
+      .scalar_i      (head_scalar),
+      .count_i       (gather_count_q),
+      .vs1_i         (head_vs1),
+      .old_i         (head_old),
+      .table_i       (gather_table_q),
+      .active_i      (head_active),
+      .want_o        (gather_want),
+      .preg_o        (gather_preg),
+      .row_o         (gather_row),
+      .use_o         (gather_use),
+      .src_o         (gather_src),
+      .halves_o      (gather_halves),
+      .offset_o      (gather_offset),
+      .grant_i       (gather_grant),
+      .reads_held_i  (tags_held),
+      .done_o        (gather_done),
+      .in_valid_i    (in_valid),
+      .in_halves_i   (in_tag.halves),
+      .ret_valid_i   (ret_live && (ret_tag.use_kind == UseGather)),
+      .ret_ctx_i     (ret_tag.ctx),
+      .ret_use_i     (ret_tag.gather_use),
+      .ret_src_i     (ret_tag.src),
+      .ret_sew64_i   (ret_tag.sew64),
+      .ret_compress_i(ret_tag.compress),
+      .ret_halves_i  (ret_tag.halves),
+      .ret_offset_i  (ret_tag.offset),
+      .ret_data_i    (ret_data),
+      .merged_o      (gather_row_data)
   );
 
   // Compare bits, packed at the copy of old row 0

@@ -2,7 +2,9 @@
 
 module sph_xlu_gather
   import sph_pkg::*;
-(
+#(
+    localparam int RankOffsetW = $clog2(8 * MaxElemsPerReg + 1) + 3
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -25,22 +27,30 @@ module sph_xlu_gather
     input logic  [NumCtx-1:0][     3:0][RowHalves-1:0] active_i,
 
     // Reads, granted by the unit's arbiter
-    output logic  [NumCtx-1:0]      want_o,
-    output preg_t [NumCtx-1:0]      preg_o,
-    output row_t  [NumCtx-1:0]      row_o,
-    output logic  [NumCtx-1:0][1:0] use_o,
-    output logic  [NumCtx-1:0][4:0] src_o,
-    input  logic  [NumCtx-1:0]      grant_i,
-    input  logic  [NumCtx-1:0]      reads_held_i,
-    output logic  [NumCtx-1:0]      done_o,
+    output logic  [NumCtx-1:0]                  want_o,
+    output preg_t [NumCtx-1:0]                  preg_o,
+    output row_t  [NumCtx-1:0]                  row_o,
+    output logic  [NumCtx-1:0][            1:0] use_o,
+    output logic  [NumCtx-1:0][            4:0] src_o,
+    output logic  [NumCtx-1:0][  RowHalves-1:0] halves_o,
+    output logic  [NumCtx-1:0][RankOffsetW-1:0] offset_o,
+    input  logic  [NumCtx-1:0]                  grant_i,
+    input  logic  [NumCtx-1:0]                  reads_held_i,
+    output logic  [NumCtx-1:0]                  done_o,
 
-    // Returned rows
-    input  logic            ret_valid_i,
-    input  ctx_t            ret_ctx_i,
-    input  logic [     1:0] ret_use_i,
-    input  logic [     4:0] ret_src_i,
-    input  logic [RowW-1:0] ret_data_i,
-    output logic [RowW-1:0] merged_o
+    // Returned rows, as they arrive and a cycle later with their tags
+    input  logic                   in_valid_i,
+    input  logic [  RowHalves-1:0] in_halves_i,
+    input  logic                   ret_valid_i,
+    input  ctx_t                   ret_ctx_i,
+    input  logic [            1:0] ret_use_i,
+    input  logic [            4:0] ret_src_i,
+    input  logic                   ret_sew64_i,
+    input  logic                   ret_compress_i,
+    input  logic [  RowHalves-1:0] ret_halves_i,
+    input  logic [RankOffsetW-1:0] ret_offset_i,
+    input  logic [       RowW-1:0] ret_data_i,
+    output logic [       RowW-1:0] merged_o
 );
 
   localparam int HalfW = 32;
@@ -84,7 +94,7 @@ module sph_xlu_gather
       index.src = SrcW'(value >> ElemShift32);
       index.pos = PosW'(value[ElemShift32-1:0]);
     end
-    index.valid = (regs < XlenW'(count));
+    index.valid = (regs[XlenW-1:4] == '0) && (regs[3:0] < count);
     return index;
   endfunction
 
@@ -130,6 +140,21 @@ module sph_xlu_gather
     return bits;
   endfunction
 
+  // Find the lowest set bit by a tree of pairs, not a priority chain
+  function automatic logic [SrcW-1:0] lowest_set(logic [Sources-1:0] bits);
+    logic [Sources-1:0] found;
+    logic [Sources-1:0][SrcW-1:0] index;
+    found = bits;
+    for (int s = 0; s < Sources; s++) index[s] = SrcW'(s);
+    for (int width = Sources / 2; width >= 1; width = width / 2) begin
+      for (int i = 0; i < width; i++) begin
+        index[i] = found[2*i] ? index[2*i] : index[2*i+1];
+        found[i] = found[2*i] | found[2*i+1];
+      end
+    end
+    return index[0];
+  endfunction
+
   function automatic logic [CountW-1:0] popcount(logic [RowHalves-1:0] bits);
     logic [CountW-1:0] total;
     total = '0;
@@ -151,12 +176,90 @@ module sph_xlu_gather
   logic [NumCtx-1:0][WalkW-1:0] walk_row_q;
   logic [NumCtx-1:0][RankW-1:0] walk_base_q;
   logic [NumCtx-1:0][RankW-1:0] dest_base_q;
-  logic [NumCtx-1:0][Sources-1:0][RankW-1:0] src_base_q;
+  logic [NumCtx-1:0][RankOffsetW-1:0] walk_offset_q;
+
+  // Decode a returned index row once, for the context that asked for it
+  logic ret_sew64;
+  logic ret_compress;
+  index_t [RowHalves-1:0] ret_indices;
+  logic [Sources-1:0] ret_needed;
+
+  assign ret_sew64 = ret_sew64_i;
+  assign ret_compress = ret_compress_i;
+  // Take the active halves as the row returns, because v0 may still be on its way when
+  // the index read is granted
+  assign ret_indices = decode(
+      ret_data_i, 1'b0, '0, ret_sew64, count_i[ret_ctx_i], active_i[ret_ctx_i][row_q[ret_ctx_i]]
+  );
+  assign ret_needed = rows_needed(ret_indices);
+
+  // Route a returned source row once, one 32-bit half at a time. At SEW 64 both halves of
+  // an element move together, so vcompress ranks halves with each kept element counted twice.
+  logic [RowHalves-1:0] place_en;
+  logic [RowHalves-1:0][HalfW-1:0] place_data;
+  logic [RowHalves-1:0] kept_halves;
+  index_t [RowHalves-1:0] sel_index;
+
+  assign sel_index = index_q[ret_ctx_i];
+
+  // The read carries its kept halves and their rank offset, noted as it was granted. Count
+  // the kept halves ahead of each half as the row arrives, a cycle before it is placed.
+  logic [RowHalves-1:0][CountW-1:0] kept_before_q;
+  logic [RowHalves-1:0][RankOffsetW-1:0] dest_rank;
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i) begin
+      for (int h = 0; h < RowHalves; h++) begin
+        kept_before_q[h] <= popcount(in_halves_i & ((RowHalves'(1) << h) - 1'b1));
+      end
+    end
+  end
+
+  always_comb begin
+    kept_halves = ret_halves_i;
+    for (int p = 0; p < RowHalves; p++) begin
+      dest_rank[p] = RankOffsetW'(p) - ret_offset_i;
+    end
+  end
+
+  // Pick each destination half with a one-hot row and OR trees, for vcompress by rank and
+  // for vrgather by the index position. Synthesis builds a long chain from a loop of writes.
+  logic [RowHalves-1:0][RowHalves-1:0] place_sel;
+  logic [HalfW-1:0][RowHalves-1:0] data_bits;
+
+  function automatic logic any_set(logic [RowHalves-1:0] bits);
+    logic [RowHalves-1:0] level;
+    level = bits;
+    for (int width = RowHalves / 2; width >= 1; width = width / 2) begin
+      for (int i = 0; i < width; i++) level[i] = level[2*i] | level[2*i+1];
+    end
+    return level[0];
+  endfunction
+
+  always_comb begin
+    for (int h = 0; h < RowHalves; h++) begin
+      for (int b = 0; b < HalfW; b++) data_bits[b][h] = ret_data_i[h*HalfW+b];
+    end
+    for (int p = 0; p < RowHalves; p++) begin
+      logic [PosW-1:0] from;
+      index_t index;
+      index = ret_sew64 ? sel_index[p-(p%2)] : sel_index[p];
+      from  = ret_sew64 ? {index.pos[ElemShift64-1:0], 1'(p % 2)} : index.pos;
+      for (int h = 0; h < RowHalves; h++) begin
+        if (ret_compress) begin
+          place_sel[p][h] = kept_halves[h] && (RankOffsetW'(kept_before_q[h]) == dest_rank[p]);
+        end else begin
+          place_sel[p][h] = index.valid && (index.src == ret_src_i) && (from == PosW'(h));
+        end
+      end
+      place_en[p] = any_set(place_sel[p]);
+      for (int b = 0; b < HalfW; b++) place_data[p][b] = any_set(place_sel[p] & data_bits[b]);
+    end
+  end
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_ctx
     logic [SrcW-1:0] next_src;
     index_t [RowHalves-1:0] scalar_indices;
-    index_t [RowHalves-1:0] row_indices;
     logic here;
     logic scalar_load;
     logic compress_load;
@@ -168,9 +271,6 @@ module sph_xlu_gather
     logic walk_skip;
     logic walk_spill;
     logic walk_step;
-    logic [RowHalves-1:0] ret_kept;
-    logic [RowHalves-1:0][RankW:0] ret_rank;
-    logic [RowHalves-1:0] ret_place;
 
     assign here = (ret_ctx_i == ctx_t'(c));
 
@@ -183,29 +283,59 @@ module sph_xlu_gather
     // Walk the source rows of vcompress in order, reading those whose kept elements
     // land in the destination row. A row that spills into the next destination row is
     // read again for it.
+    logic walk_fresh_q;
+    logic [CountW-1:0] walk_count;
+    logic [RowHalves-1:0] kept_here;
+    logic [RowHalves-1:0] kept_ahead;
+
     assign row_elems = sew64_i[c] ? RankW'(NumLanes) : RankW'(RowHalves);
-    assign walk_kept = kept(mask_i[c], walk_row_q[c][SrcW-1:0], sew64_i[c], scalar_i[c]);
-    assign walk_next = walk_base_q[c] + RankW'(popcount(walk_kept));
+    assign walk_next = walk_base_q[c] + RankW'(walk_count);
     assign dest_end = dest_base_q[c] + row_elems;
     assign walk_stop = (walk_row_q[c] == WalkW'(32'(count_i[c]) * RowsPerReg)) ||
         (walk_base_q[c] >= dest_end);
     assign walk_skip = (walk_next <= dest_base_q[c]);
     assign walk_spill = (walk_next > dest_end);
-    assign walk_step = compress_i[c] && (phase_q[c] == PhaseSource) && !walk_stop &&
-        (walk_skip || (grant_i[c] && !walk_spill));
+    assign walk_step = compress_i[c] && (phase_q[c] == PhaseSource) && walk_fresh_q &&
+        !walk_stop && (walk_skip || (grant_i[c] && !walk_spill));
 
-    always_comb begin
-      next_src = '0;
-      for (int s = Sources - 1; s >= 0; s--) begin
-        if (needed_q[c][s]) next_src = SrcW'(s);
+    // Find the kept elements of the row under the walk and of the next row a cycle ahead,
+    // and pick one by whether the walk stepped, so that no mask lookup or count sits behind
+    // the arbiter. The mask and the job stay fixed while the walk runs, and the first cycle
+    // of each destination row only loads these registers.
+    logic walk_stepped_q;
+    logic [RowHalves-1:0] here_kept_q;
+    logic [RowHalves-1:0] ahead_kept_q;
+    logic [CountW-1:0] here_count_q;
+    logic [CountW-1:0] ahead_count_q;
+
+    assign kept_here  = kept(mask_i[c], walk_row_q[c][SrcW-1:0], sew64_i[c], scalar_i[c]);
+    assign kept_ahead = kept(mask_i[c], walk_row_q[c][SrcW-1:0] + 1'b1, sew64_i[c], scalar_i[c]);
+    assign walk_kept  = walk_stepped_q ? ahead_kept_q : here_kept_q;
+    assign walk_count = walk_stepped_q ? ahead_count_q : here_count_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        walk_fresh_q   <= 1'b0;
+        walk_stepped_q <= 1'b0;
+      end else begin
+        walk_fresh_q   <= (phase_q[c] == PhaseSource) && !flush_i[c] && !clear_i[c];
+        walk_stepped_q <= walk_step;
       end
     end
 
+    always_ff @(posedge clk_i) begin
+      if (phase_q[c] == PhaseSource) begin
+        here_kept_q   <= kept_here;
+        here_count_q  <= popcount(kept_here);
+        ahead_kept_q  <= kept_ahead;
+        ahead_count_q <= popcount(kept_ahead);
+      end
+    end
+
+    assign next_src = lowest_set(needed_q[c]);
+
     assign scalar_indices = decode(
         '0, 1'b1, scalar_i[c], sew64_i[c], count_i[c], active_i[c][row_q[c]]
-    );
-    assign row_indices = decode(
-        ret_data_i, 1'b0, '0, sew64_i[c], count_i[c], active_i[c][row_q[c]]
     );
 
     // Ask for the next read of the phase
@@ -219,7 +349,7 @@ module sph_xlu_gather
         PhaseIndex: want_o[c] = start_i[c] && !by_scalar_i[c] && !compress_i[c];
         PhaseSource: begin
           if (compress_i[c]) begin
-            want_o[c] = !walk_stop && !walk_skip;
+            want_o[c] = walk_fresh_q && !walk_stop && !walk_skip;
             preg_o[c] = table_i[c][walk_row_q[c][SrcW-1:2]];
             row_o[c]  = walk_row_q[c][1:0];
             src_o[c]  = walk_row_q[c][SrcW-1:0];
@@ -240,6 +370,21 @@ module sph_xlu_gather
     end
 
     assign done_o[c] = (phase_q[c] == PhaseDone);
+
+    // Note with each read the kept halves of a vcompress source row and the rank of its
+    // first kept half in the destination row
+    logic [  RowHalves-1:0] walk_halves;
+    logic [RankOffsetW-1:0] walk_offset;
+
+    always_comb begin
+      for (int h = 0; h < RowHalves; h++) begin
+        walk_halves[h] = sew64_i[c] ? walk_kept[h/2] : walk_kept[h];
+      end
+    end
+
+    assign walk_offset = walk_offset_q[c];
+    assign halves_o[c] = walk_halves;
+    assign offset_o[c] = sew64_i[c] ? (walk_offset << 1) : walk_offset;
 
     // Step through the four destination rows
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -265,7 +410,7 @@ module sph_xlu_gather
           end
           PhaseWait: begin
             if (ret_index && here) begin
-              needed_q[c] <= rows_needed(row_indices);
+              needed_q[c] <= ret_needed;
             end else if (!reads_held_i[c]) begin
               phase_q[c] <= PhaseSource;
             end
@@ -290,45 +435,35 @@ module sph_xlu_gather
       end
     end
 
-    // Advance the compress walk, which runs on across the micro-ops of one instruction
+    // Advance the compress walk, which runs on across the micro-ops of one instruction. The
+    // rank offset of the walk is kept beside its bases because synthesis would otherwise
+    // subtract after the grant mux.
+    logic [RankW-1:0] dest_base_new;
+
+    assign dest_base_new = sew64_i[c] ? RankW'({uop_idx_i[c], row_q[c]}) << ElemShift64 :
+        RankW'({uop_idx_i[c], row_q[c]}) << ElemShift32;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        walk_row_q[c]  <= '0;
-        walk_base_q[c] <= '0;
-        dest_base_q[c] <= '0;
+        walk_row_q[c]    <= '0;
+        walk_base_q[c]   <= '0;
+        dest_base_q[c]   <= '0;
+        walk_offset_q[c] <= '0;
       end else if (flush_i[c] || (clear_i[c] && last_i[c])) begin
-        walk_row_q[c]  <= '0;
-        walk_base_q[c] <= '0;
-        dest_base_q[c] <= '0;
+        walk_row_q[c]    <= '0;
+        walk_base_q[c]   <= '0;
+        dest_base_q[c]   <= '0;
+        walk_offset_q[c] <= '0;
       end else begin
         if (walk_step) begin
-          walk_row_q[c]  <= walk_row_q[c] + 1'b1;
-          walk_base_q[c] <= walk_next;
+          walk_row_q[c]    <= walk_row_q[c] + 1'b1;
+          walk_base_q[c]   <= walk_next;
+          walk_offset_q[c] <= RankOffsetW'(walk_next) - RankOffsetW'(dest_base_q[c]);
         end
         if (compress_load) begin
-          dest_base_q[c] <= sew64_i[c] ? RankW'({uop_idx_i[c], row_q[c]}) << ElemShift64 :
-              RankW'({uop_idx_i[c], row_q[c]}) << ElemShift32;
+          dest_base_q[c]   <= dest_base_new;
+          walk_offset_q[c] <= RankOffsetW'(walk_base_q[c]) - RankOffsetW'(dest_base_new);
         end
-      end
-    end
-
-    // Note the rank of each source row's first kept element as it is read
-    always_ff @(posedge clk_i) begin
-      if (compress_i[c] && (phase_q[c] == PhaseSource) && grant_i[c]) begin
-        src_base_q[c][walk_row_q[c][SrcW-1:0]] <= walk_base_q[c];
-      end
-    end
-
-    // Place each kept element of a returned row at its rank less the destination base
-    always_comb begin
-      logic [CountW-1:0] earlier;
-      ret_kept = kept(mask_i[c], ret_src_i, sew64_i[c], scalar_i[c]);
-      earlier  = '0;
-      for (int q = 0; q < RowHalves; q++) begin
-        ret_rank[q] = {1'b0, src_base_q[c][ret_src_i]} + (RankW + 1)'(earlier) -
-            {1'b0, dest_base_q[c]};
-        ret_place[q] = ret_kept[q] && (ret_rank[q] < (RankW + 1)'(row_elems));
-        earlier = earlier + CountW'(ret_kept[q]);
       end
     end
 
@@ -341,29 +476,13 @@ module sph_xlu_gather
         index_q[c] <= scalar_indices;
         acc_q[c]   <= '0;
       end else if (ret_index && here) begin
-        index_q[c] <= row_indices;
+        index_q[c] <= ret_indices;
         acc_q[c]   <= '0;
-      end else if (ret_source && here && compress_i[c]) begin
-        for (int q = 0; q < RowHalves; q++) begin
-          if (ret_place[q]) begin
-            if (sew64_i[c]) begin
-              acc_q[c][ret_rank[q][PosW-2:0]*WordW+:WordW] <= ret_data_i[(q%NumLanes)*WordW+:WordW];
-              index_q[c][{ret_rank[q][PosW-2:0], 1'b0}].valid <= 1'b1;
-              index_q[c][{ret_rank[q][PosW-2:0], 1'b1}].valid <= 1'b1;
-            end else begin
-              acc_q[c][ret_rank[q][PosW-1:0]*HalfW+:HalfW] <= ret_data_i[q*HalfW+:HalfW];
-              index_q[c][ret_rank[q][PosW-1:0]].valid <= 1'b1;
-            end
-          end
-        end
       end else if (ret_source && here) begin
         for (int p = 0; p < RowHalves; p++) begin
-          if (index_q[c][p].valid && (index_q[c][p].src == ret_src_i)) begin
-            if (sew64_i[c]) begin
-              acc_q[c][(p/2)*WordW+:WordW] <= ret_data_i[index_q[c][p].pos[ElemShift64-1:0]*WordW+:WordW];
-            end else begin
-              acc_q[c][p*HalfW+:HalfW] <= ret_data_i[index_q[c][p].pos*HalfW+:HalfW];
-            end
+          if (place_en[p]) begin
+            acc_q[c][p*HalfW+:HalfW] <= place_data[p];
+            if (compress_i[c]) index_q[c][p].valid <= 1'b1;
           end
         end
       end
@@ -377,7 +496,7 @@ module sph_xlu_gather
   logic merge_sew64;
 
   assign merge_index  = index_q[ret_ctx_i];
-  assign merge_sew64  = sew64_i[ret_ctx_i];
+  assign merge_sew64  = ret_sew64;
   assign merge_active = active_i[ret_ctx_i][row_q[ret_ctx_i]-1'b1];
 
   always_comb begin
@@ -385,7 +504,7 @@ module sph_xlu_gather
     for (int p = 0; p < RowHalves; p++) begin
       logic in_range;
       in_range = merge_sew64 ? merge_index[p-(p%2)].valid : merge_index[p].valid;
-      if (compress_i[ret_ctx_i]) begin
+      if (ret_compress) begin
         if (merge_index[p].valid) merged_o[p*HalfW+:HalfW] = acc_q[ret_ctx_i][p*HalfW+:HalfW];
       end else if (merge_active[p]) begin
         merged_o[p*HalfW+:HalfW] = in_range ? acc_q[ret_ctx_i][p*HalfW+:HalfW] : '0;

@@ -37,6 +37,7 @@ module sph_xlu_check
 
     input logic [            NumCtx-1:0][$clog2(JobDepth+1)-1:0] job_count_q,
     input logic [$clog2(TagDepth+1)-1:0]                         tag_count_q,
+    input logic                                                  ret_valid_q,
     input logic [$clog2(TagDepth+1)-1:0]                         wq_count_q
 );
 
@@ -146,7 +147,7 @@ module sph_xlu_check
 
   // Every read keeps room for its copy write, so returns never overflow the write queue
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (32'(tag_count_q) + 32'(wq_count_q)) <= TagDepth);
+      (32'(tag_count_q) + 32'(ret_valid_q) + 32'(wq_count_q)) <= TagDepth);
 
   // Writes go out only when every lane group takes them
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -194,6 +195,7 @@ bind sph_xlu sph_xlu_check #(
     .done_rob(xlu_ctu_done_o.rob),
     .job_count_q(job_count_q),
     .tag_count_q(tag_count_q),
+    .ret_valid_q(ret_valid_q),
     .wq_count_q(wq_count_q),
     .lg_xlu_wr_ready_i(lg_xlu_wr_ready_i)
 );
