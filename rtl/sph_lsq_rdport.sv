@@ -415,6 +415,12 @@ module sph_lsq_rdport
   vl_t first_elem;
 
   assign head_meta = line_meta_q[line_rd_q];
+
+  // Drop the writes of a flushed line
+  // Its rows still step through so that the line is reported and freed, but nothing of an old
+  // epoch reaches the VRF after the flush cycle.
+  logic head_live;
+  assign head_live = (head_meta.epoch == epoch_i[head_meta.ctx]) && !flush_i[head_meta.ctx];
   assign head_data = line_data_q[line_rd_q];
 
   always_comb begin
@@ -465,7 +471,7 @@ module sph_lsq_rdport
         wr_o[g].half_en[h] = in_line && !head_meta.err
             && (elem >= (VlW + 2)'(head_meta.elem_lo)) && (elem < (VlW + 2)'(head_meta.elem_hi));
       end
-      step_need[g]  = line_valid_q[line_rd_q] && (wr_o[g].half_en != '0) && !acc_q[g];
+      step_need[g]  = line_valid_q[line_rd_q] && (wr_o[g].half_en != '0) && !acc_q[g] && head_live;
       wr_o[g].valid = step_need[g];
     end
   end
