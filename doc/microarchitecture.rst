@@ -536,7 +536,11 @@ read-modify-write. A write accepted in cycle ``t`` is seen by every read the
 lane group starts after cycle ``t``. When every element of a row slice has
 been delivered or cut (tail, mask, fault), the LSQ sends one ``row_post_t``
 for that row to the lane group's RS bank, with ``delivered`` the halves it
-wrote, and only after the last write of that row was accepted. The LSQ sends
+delivered, and only after the last write of that row was accepted. A write
+of a unit-stride or strided line can also enable the halves of masked-off
+elements in that line. They are not in ``delivered``, so the row is merged
+from the old destination over them, as for the rows above a fault, and the
+result never shows them. The LSQ sends
 exactly one post per load micro-op, row and lane group.
 
 The posts of a load micro-op are sent only after every line of the micro-op
