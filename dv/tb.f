@@ -1,6 +1,7 @@
 dv/model/sph_ref_pkg.sv
 dv/tb/sph_tb_if.sv
 dv/tb/sph_tb_pkg.sv
+dv/tests/sph_perf_pkg.sv
 dv/tests/sph_tests_pkg.sv
 dv/tests/sph_tests_mem_pkg.sv
 dv/tests/sph_tests_xlu_pkg.sv
@@ -9,6 +10,7 @@ dv/tests/sph_tests_gather_pkg.sv
 dv/tests/sph_tests_scatter_pkg.sv
 dv/tests/sph_tests_lanes_pkg.sv
 dv/tests/sph_lane_rate_probe.sv
+dv/tests/sph_perf_probe.sv
 dv/tests/sph_tests_dispatch_pkg.sv
 dv/tests/sph_tests_prog_pkg.sv
 dv/tests/sph_tests_xlu_directed_pkg.sv

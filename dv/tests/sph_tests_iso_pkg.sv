@@ -272,6 +272,15 @@ package sph_tests_iso_pkg;
           "throughput loop: %0d iterations of %0d elements", warm + window + 8, vlmax(64, 8)));
     endfunction
 
+    // Count the stage probes between the window's two FMA responses
+    task probe_window();
+      while (!cores[0].resp_cycle.exists(fma_index[warm])) @(posedge vif.clk);
+      sph_perf_pkg::clear();
+      sph_perf_pkg::on = 1;
+      while (!cores[0].resp_cycle.exists(fma_index[warm+window])) @(posedge vif.clk);
+      sph_perf_pkg::on = 0;
+    endtask
+
     virtual task body();
       longint unsigned first;
       longint unsigned last;
@@ -281,7 +290,11 @@ package sph_tests_iso_pkg;
       real rate;
       real target = 0.85 * real'(NumLanes);
       start_cores();
+      fork
+        probe_window();
+      join_none
       wait_cores();
+      sph_perf_pkg::report(label);
 
       // Steady window between two FMA responses
       first = cores[0].resp_cycle[fma_index[warm]];
