@@ -187,11 +187,15 @@ module sph_lsq
   logic [NumCtx-1:0] st_grp_ready;
   logic [NumCtx-1:0] st_srt_valid;
   logic [NumCtx-1:0][NumPorts-1:0] st_offer_valid;
-  st_offer_t [NumCtx-1:0] st_offer;
-  st_lines_t [NumCtx-1:0] st_lines;
-  logic [NumCtx-1:0] st_grant;
-  logic [NumCtx-1:0] st_taken;
+  st_offer_t [NumCtx-1:0][NumPorts-1:0] st_offer;
+  st_lines_t [NumCtx-1:0][NumPorts-1:0] st_lines;
+  logic [NumCtx-1:0][NumPorts-1:0] st_grant;
+  logic [NumCtx-1:0][NumPorts-1:0] st_taken;
+  logic [NumCtx-1:0] st_post;
+  moq_idx_t [NumCtx-1:0] st_post_moq;
   logic [NumPorts-1:0][NumCtx-1:0] port_offer_valid;
+  st_offer_t [NumPorts-1:0][NumCtx-1:0] port_offer;
+  st_lines_t [NumPorts-1:0][NumCtx-1:0] port_lines;
   logic [NumPorts-1:0][NumCtx-1:0] port_grant;
   logic [NumPorts-1:0][NumCtx-1:0] port_taken;
   st_done_t [NumPorts-1:0] wr_done;
@@ -273,8 +277,8 @@ module sph_lsq
         .drain_info_o    (st_desc[c]),
         .drain_uop_done_i(st_free[c]),
         .drain_uop_moq_i (st_free_moq[c]),
-        .burst_inc_i     (st_grant[c]),
-        .burst_inc_moq_i (st_offer[c].moq),
+        .burst_inc_i     (st_post[c]),
+        .burst_inc_moq_i (st_post_moq[c]),
         .burst_dec_i     (burst_dec[c]),
         .burst_dec_moq_i (burst_dec_moq),
         .wk_rob_o        (walk_rob[c]),
@@ -382,7 +386,9 @@ module sph_lsq
         .offer_o      (st_offer[c]),
         .lines_o      (st_lines[c]),
         .grant_i      (st_grant[c]),
-        .taken_i      (st_taken[c])
+        .taken_i      (st_taken[c]),
+        .post_o       (st_post[c]),
+        .post_moq_o   (st_post_moq[c])
     );
 
     // Sorted lines go ahead of bursts, which start only when no group is held
@@ -396,16 +402,10 @@ module sph_lsq
       assign port_look_info[p][c] = ctx_look_info[c][p];
       assign ctx_line_done[c][p] = port_line_done[p][c];
       assign port_offer_valid[p][c] = st_offer_valid[c][p];
-    end
-  end
-
-  // Grants and copies of each context, from whichever port took its burst
-  always_comb begin
-    st_grant = '0;
-    st_taken = '0;
-    for (int p = 0; p < NumPorts; p++) begin
-      st_grant |= port_grant[p];
-      st_taken |= port_taken[p];
+      assign port_offer[p][c] = st_offer[c][p];
+      assign port_lines[p][c] = st_lines[c][p];
+      assign st_grant[c][p] = port_grant[p][c];
+      assign st_taken[c][p] = port_taken[p][c];
     end
   end
 
@@ -450,8 +450,8 @@ module sph_lsq
         .rst_ni       (rst_ni),
         .cfg_i        (cfg_all_ctx_i),
         .offer_valid_i(port_offer_valid[p]),
-        .offer_i      (st_offer),
-        .lines_i      (st_lines),
+        .offer_i      (port_offer[p]),
+        .lines_i      (port_lines[p]),
         .grant_o      (port_grant[p]),
         .taken_o      (port_taken[p]),
         .aw_valid_o   (lsq_mem_aw_valid_o[p]),

@@ -39,12 +39,16 @@ module sph_lsq_drain
     input  logic     srt_valid_i,
     input  isc_out_t srt_i,
 
-    // Write bursts
+    // Write bursts, one buffer per port
     output logic      [NumPorts-1:0] offer_valid_o,
-    output st_offer_t                offer_o,
-    output st_lines_t                lines_o,
-    input  logic                     grant_i,
-    input  logic                     taken_i
+    output st_offer_t [NumPorts-1:0] offer_o,
+    output st_lines_t [NumPorts-1:0] lines_o,
+    input  logic      [NumPorts-1:0] grant_i,
+    input  logic      [NumPorts-1:0] taken_i,
+
+    // Bursts placed in a port buffer
+    output logic     post_o,
+    output moq_idx_t post_moq_o
 );
 
   localparam int RegLog = $clog2(RegBytes);
@@ -61,12 +65,8 @@ module sph_lsq_drain
   typedef enum logic [4:0] {
     DrIdle,
     DrSetup,
-    DrUnitBurst,
     DrUnitRead,
     DrUnitLast,
-    DrUnitCheck,
-    DrOffer,
-    DrCopy,
     DrStrInit,
     DrStrStep,
     DrGrpRead,
@@ -84,28 +84,34 @@ module sph_lsq_drain
   st_desc_t desc_q;
   reg_byte_t reg_lo_q;
   reg_byte_t reg_hi_q;
-  logic group_q;
 
   // Unit-stride line cutter
   addr_t cur_q;
   logic [15:6] last_q;
-  logic [1:0] beats_m1_q;
-  logic burst_last_q;
-  logic [1:0] beat_q;
   row_t row_q;
   logic started_q;
 
   // Row capture, one cycle after the read grant
   logic cap_valid_q;
   logic [1:0] cap_kind_q;
-  logic [1:0] cap_beat_q;
+  logic cap_first_q;
+  logic cap_last_q;
   span_row_t cap_row_q;
   line_ofs_t cap_ofs_q;
 
-  // Burst under construction
+  // Burst under construction, kept until its port buffer is free
   st_lines_t lines_q;
-  addr_t offer_addr_q;
-  logic [1:0] offer_beats_m1_q;
+  logic asm_pend_q;
+  addr_t asm_addr_q;
+  logic [1:0] asm_beats_m1_q;
+
+  // Port buffers
+  logic [NumPorts-1:0] port_busy_q;
+  logic [NumPorts-1:0] port_granted_q;
+  st_lines_t [NumPorts-1:0] port_lines_q;
+  addr_t [NumPorts-1:0] port_addr_q;
+  logic [NumPorts-1:0][1:0] port_beats_m1_q;
+  moq_idx_t [NumPorts-1:0] port_moq_q;
 
   // Strided element addresses
   logic str_valid_q;
@@ -157,11 +163,25 @@ module sph_lsq_drain
   assign uop_elem = vl_t'(slot_q.uop) << epr_log;
 
   // Bound the bytes of the micro-op inside its register
+  // In the states that can take a micro-op this works on the incoming one, so that a
+  // unit-stride store starts its reads in the cycle after it is taken.
+  logic slot_look;
+  logic slot_open;
+  st_slot_t su_slot;
+  st_desc_t su_desc;
   reg_byte_t setup_lo;
   reg_byte_t setup_hi;
   logic setup_empty;
   logic setup_init;
+  logic setup_unit;
   vl_t setup_gi;
+  addr_t setup_cur;
+  logic [15:6] setup_last;
+
+  assign slot_look = (state_q == DrIdle) || (state_q == DrFinish) || (state_q == DrUnitLast);
+  assign su_slot   = slot_look ? slot_i : slot_q;
+  assign su_desc   = slot_look ? desc_i : desc_q;
+
   always_comb begin
     logic [GroupByteW-1:0] reg_base;
     logic [GroupByteW-1:0] reg_end;
@@ -169,16 +189,21 @@ module sph_lsq_drain
     logic [GroupByteW-1:0] body_hi;
     logic [GroupByteW-1:0] lo;
     logic [GroupByteW-1:0] hi;
-    reg_base = GroupByteW'(slot_q.uop) << RegLog;
-    reg_end = (GroupByteW'(slot_q.uop) + 1'b1) << RegLog;
-    body_lo = GroupByteW'(desc_q.elem_lo) << size_log;
-    body_hi = GroupByteW'(desc_q.elem_hi) << size_log;
+    addr_t reg_addr;
+    reg_base = GroupByteW'(su_slot.uop) << RegLog;
+    reg_end = (GroupByteW'(su_slot.uop) + 1'b1) << RegLog;
+    body_lo = GroupByteW'(su_desc.elem_lo) << su_desc.size_log;
+    body_hi = GroupByteW'(su_desc.elem_hi) << su_desc.size_log;
     lo = (body_lo > reg_base) ? body_lo : reg_base;
     hi = (body_hi < reg_end) ? body_hi : reg_end;
     setup_empty = (lo >= hi);
     setup_lo = reg_byte_t'(lo - reg_base);
     setup_hi = setup_empty ? '0 : reg_byte_t'(hi - reg_base);
-    setup_gi = (vl_t'(setup_lo) >> size_log) & ~vl_t'(SorterWidth - 1);
+    setup_gi = (vl_t'(setup_lo) >> su_desc.size_log) & ~vl_t'(SorterWidth - 1);
+    setup_unit = (su_desc.mode inside {MemUnit, MemWhole, MemMask}) && !setup_empty;
+    reg_addr = su_desc.base + (addr_t'(su_slot.uop) << RegLog);
+    setup_cur = (reg_addr + addr_t'(setup_lo)) & ~(addr_t'(LineBytes) - 1'b1);
+    setup_last = 10'((reg_addr + addr_t'(setup_hi) - 1'b1) >> LineOffsetW);
     setup_init = !str_valid_q || (str_moq_q != slot_q.moq)
         || (slot_q.uop == uop_idx_t'(desc_q.elem_lo >> epr_log)) || (str_elem_q > uop_elem + setup_gi);
   end
@@ -195,20 +220,19 @@ module sph_lsq_drain
     burst_last = (lines_left == 10'(burst_beats_m1));
   end
 
-  // Rows of the line being read
+  // Rows of the burst being read
   line_ofs_t line_ofs;
   row_t row_first;
   row_t row_last;
   row_t row_cur;
   always_comb begin
-    logic [RegLog+1:0] line_addr;
     line_ofs_t lo;
     line_ofs_t hi;
     // Work modulo four registers, which covers every line that touches the register
-    line_addr = cur_q[RegLog+1:0] + ((RegLog + 2)'(beat_q) << LineOffsetW);
-    line_ofs = line_ofs_t'(line_addr - desc_q.base[RegLog+1:0] - ((RegLog + 2)'(slot_q.uop) << RegLog));
+    line_ofs = line_ofs_t'(cur_q[RegLog+1:0] - desc_q.base[RegLog+1:0]
+        - ((RegLog + 2)'(slot_q.uop) << RegLog));
     lo = (line_ofs < 0) ? '0 : line_ofs;
-    hi = line_ofs + line_ofs_t'(LineBytes - 1);
+    hi = line_ofs + (line_ofs_t'(burst_beats_m1) << LineOffsetW) + line_ofs_t'(LineBytes - 1);
     if (hi > line_ofs_t'(RegBytes - 1)) hi = line_ofs_t'(RegBytes - 1);
     row_first = row_t'(lo >>> RowLog);
     row_last  = row_t'(hi >>> RowLog);
@@ -234,42 +258,37 @@ module sph_lsq_drain
     else grp_row_cur = phase_q ? index_first : span_row_t'(data_first);
   end
 
-  // Read requests
+  // Place a returned row into every line of the burst that it covers
+  st_lines_t merge_lines;
   always_comb begin
-    rd_req_o  = 1'b0;
-    rd_slot_o = slot_q.slot;
-    rd_row_o  = row_cur;
-    if (state_q == DrUnitRead) begin
-      rd_req_o = 1'b1;
-    end else if (state_q == DrGrpRead) begin
-      rd_req_o = 1'b1;
-      rd_row_o = row_t'(grp_row_cur);
-      if (phase_q) begin
-        rd_slot_o = slot_q.idx_slot[grp_row_cur>=span_row_t'(RowsPerReg)];
+    merge_lines = lines_q;
+    if (cap_first_q) begin
+      for (int k = 0; k < BurstLines; k++) merge_lines[k].strb = '0;
+    end
+    for (int k = 0; k < BurstLines; k++) begin
+      for (int b = 0; b < LineBytes; b++) begin
+        line_ofs_t rb;
+        logic [RegLog-1:0] local_byte;
+        rb = cap_ofs_q + line_ofs_t'(k * LineBytes + b);
+        local_byte = rb[RegLog-1:0];
+        if ((k <= int'(asm_beats_m1_q)) && (rb >= 0) && (rb < line_ofs_t'(RegBytes))
+            && (row_t'(local_byte >> RowLog) == row_t'(cap_row_q))) begin
+          merge_lines[k].data[8*b+:8] = row_data[8*local_byte[RowLog-1:0]+:8];
+          if ((reg_byte_t'(local_byte) >= reg_lo_q) && (reg_byte_t'(local_byte) < reg_hi_q)
+              && (!slot_q.masked || slot_q.mask[MaskIdxW'(local_byte >> size_log)])) begin
+            merge_lines[k].strb[b] = 1'b1;
+          end
+        end
       end
     end
   end
 
-  logic rd_take;
-  assign rd_take = rd_req_o && rd_gnt_i;
-
-  // Place a returned row into the burst lines
-  st_lines_t merge_lines;
+  // Drop a burst without any strobe
+  logic cap_empty;
   always_comb begin
-    merge_lines = lines_q;
-    for (int b = 0; b < LineBytes; b++) begin
-      line_ofs_t rb;
-      logic [RegLog-1:0] local_byte;
-      rb = cap_ofs_q + line_ofs_t'(b);
-      local_byte = rb[RegLog-1:0];
-      if ((rb >= 0) && (rb < line_ofs_t'(RegBytes))
-          && (row_t'(local_byte >> RowLog) == row_t'(cap_row_q))) begin
-        merge_lines[cap_beat_q].data[8*b+:8] = row_data[8*local_byte[RowLog-1:0]+:8];
-        if ((reg_byte_t'(local_byte) >= reg_lo_q) && (reg_byte_t'(local_byte) < reg_hi_q)
-            && (!slot_q.masked || slot_q.mask[MaskIdxW'(local_byte >> size_log)])) begin
-          merge_lines[cap_beat_q].strb[b] = 1'b1;
-        end
-      end
+    cap_empty = 1'b1;
+    for (int k = 0; k < BurstLines; k++) begin
+      if ((k <= int'(asm_beats_m1_q)) && (merge_lines[k].strb != '0)) cap_empty = 1'b0;
     end
   end
 
@@ -357,31 +376,71 @@ module sph_lsq_drain
     end
   end
 
-  // Offer the burst to its port
-  logic [PortW-1:0] offer_port;
+  // Hand finished bursts to their port buffers
+  // A burst's last row merges in the cycle after its read. The burst goes straight to its
+  // port buffer then, or waits in the assembly buffer, which holds the next burst's reads.
+  logic [PortW-1:0] asm_port;
+  logic [PortW-1:0] line_port;
+  logic [NumPorts-1:0] port_free;
+  logic cap_done;
+  logic post_cap;
+  logic post_pend;
+  logic post_line;
+  logic asm_stall;
+  logic asm_blocked;
+
+  assign asm_port = (NumPorts > 1) ? PortW'(asm_addr_q[8]) : '0;
+  assign line_port = (NumPorts > 1) ? PortW'(s_addr_q[head][8]) : '0;
+  assign port_free = ~port_busy_q;
+  assign cap_done = cap_valid_q && (cap_kind_q == CapUnit) && cap_last_q;
+  assign post_cap = cap_done && !cap_empty && port_free[asm_port];
+  assign post_pend = asm_pend_q && port_free[asm_port];
+  assign post_line = (state_q == DrLine) && head_any && port_free[line_port];
+  assign asm_stall = cap_done && !cap_empty && !port_free[asm_port];
+  assign asm_blocked = (asm_pend_q && !post_pend) || asm_stall;
+
+  // Read requests
   always_comb begin
-    offer_port = (NumPorts > 1) ? PortW'(offer_addr_q[8]) : '0;
-    offer_valid_o = '0;
-    if (state_q == DrOffer) offer_valid_o[offer_port] = 1'b1;
-    offer_o.moq = slot_q.moq;
-    offer_o.addr = offer_addr_q;
-    offer_o.beats_m1 = offer_beats_m1_q;
-    offer_o.words = '0;
-    for (int k = 0; k < BurstLines; k++) begin
-      logic [1:0] line;
-      line = offer_addr_q[7:6] + 2'(k);
-      if (k <= int'(offer_beats_m1_q)) begin
-        for (int w = 0; w < LineWordsSt; w++) begin
-          offer_o.words[LineWordsSt*line+w] = |lines_q[k].strb[4*w+:4];
+    rd_req_o  = 1'b0;
+    rd_slot_o = slot_q.slot;
+    rd_row_o  = row_cur;
+    if (state_q == DrUnitRead) begin
+      rd_req_o = started_q || !asm_blocked;
+    end else if (state_q == DrGrpRead) begin
+      rd_req_o = 1'b1;
+      rd_row_o = row_t'(grp_row_cur);
+      if (phase_q) begin
+        rd_slot_o = slot_q.idx_slot[grp_row_cur>=span_row_t'(RowsPerReg)];
+      end
+    end
+  end
+
+  logic rd_take;
+  assign rd_take = rd_req_o && rd_gnt_i;
+
+  // Offer each port buffer until its port grants it
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      offer_valid_o[p] = port_busy_q[p] && !port_granted_q[p];
+      offer_o[p].moq = port_moq_q[p];
+      offer_o[p].addr = port_addr_q[p];
+      offer_o[p].beats_m1 = port_beats_m1_q[p];
+      offer_o[p].words = '0;
+      for (int k = 0; k < BurstLines; k++) begin
+        logic [1:0] line;
+        line = port_addr_q[p][7:6] + 2'(k);
+        if (k <= int'(port_beats_m1_q[p])) begin
+          for (int w = 0; w < LineWordsSt; w++) begin
+            offer_o[p].words[LineWordsSt*line+w] = |port_lines_q[p][k].strb[4*w+:4];
+          end
         end
       end
     end
   end
 
-  assign lines_o = lines_q;
-
-  logic offer_empty;
-  assign offer_empty = (offer_o.words == '0);
+  assign lines_o = port_lines_q;
+  assign post_o = post_cap || post_pend || post_line;
+  assign post_moq_o = slot_q.moq;
 
   // Sorter group
   logic elems_any;
@@ -407,9 +466,14 @@ module sph_lsq_drain
   assign grp_sent = grp_valid_o && grp_ready_i;
   assign srt_take = (state_q == DrGrpWait) && srt_valid_i && (srt_i.epoch == sent_epoch_q);
 
-  assign slot_take_o = (state_q == DrIdle) && slot_valid_i;
-  assign look_moq_o = (state_q == DrIdle) ? slot_i.moq : slot_q.moq;
-  assign free_o = (state_q == DrFinish);
+  // Take the next micro-op in the cycle that finishes the last one
+  logic unit_done;
+  assign unit_done = (state_q == DrUnitLast) && (!cap_done || cap_empty || post_cap)
+      && (!asm_pend_q || post_pend);
+  assign slot_open = (state_q == DrIdle) || (state_q == DrFinish) || unit_done;
+  assign slot_take_o = slot_open && slot_valid_i;
+  assign look_moq_o = slot_look ? slot_i.moq : slot_q.moq;
+  assign free_o = (state_q == DrFinish) || unit_done;
   assign free_slot_o = slot_q.slot;
   assign free_moq_o = slot_q.moq;
 
@@ -427,44 +491,45 @@ module sph_lsq_drain
       desc_q <= '0;
       reg_lo_q <= '0;
       reg_hi_q <= '0;
-      group_q <= 1'b0;
       cur_q <= '0;
       last_q <= '0;
-      beats_m1_q <= '0;
-      burst_last_q <= 1'b0;
-      beat_q <= '0;
       row_q <= '0;
       started_q <= 1'b0;
-      offer_addr_q <= '0;
-      offer_beats_m1_q <= '0;
       gi_q <= '0;
       phase_q <= 1'b0;
       grp_row_q <= '0;
       sent_epoch_q <= '0;
       heads_q <= '0;
     end else begin
+      // Start a unit-stride store at once, anything else through the setup step
+      if (slot_take_o) begin
+        slot_q <= slot_i;
+        desc_q <= desc_i;
+        if (setup_unit) begin
+          reg_lo_q  <= setup_lo;
+          reg_hi_q  <= setup_hi;
+          cur_q     <= setup_cur;
+          last_q    <= setup_last;
+          started_q <= 1'b0;
+          phase_q   <= 1'b0;
+        end
+      end
+
       unique case (state_q)
         DrIdle: begin
-          if (slot_valid_i) begin
-            slot_q  <= slot_i;
-            desc_q  <= desc_i;
-            state_q <= DrSetup;
-          end
+          if (slot_valid_i) state_q <= setup_unit ? DrUnitRead : DrSetup;
         end
 
         DrSetup: begin
           reg_lo_q <= setup_lo;
           reg_hi_q <= setup_hi;
           gi_q <= setup_gi;
-          group_q <= !(desc_q.mode inside {MemUnit, MemWhole, MemMask});
-          cur_q <= (desc_q.base + (addr_t'(slot_q.uop) << RegLog) + addr_t'(setup_lo))
-              & ~(addr_t'(LineBytes) - 1'b1);
-          last_q <= 10'((desc_q.base + (addr_t'(slot_q.uop) << RegLog) + addr_t'(setup_hi) - 1'b1)
-                        >> LineOffsetW);
+          cur_q <= setup_cur;
+          last_q <= setup_last;
           if (setup_empty) begin
             state_q <= DrFinish;
           end else if (desc_q.mode inside {MemUnit, MemWhole, MemMask}) begin
-            state_q <= DrUnitBurst;
+            state_q <= DrUnitRead;
           end else if (strided) begin
             state_q <= setup_init ? DrStrInit : DrStrStep;
           end else begin
@@ -474,22 +539,16 @@ module sph_lsq_drain
           phase_q   <= 1'b0;
         end
 
-        DrUnitBurst: begin
-          beats_m1_q <= burst_beats_m1;
-          burst_last_q <= burst_last;
-          offer_addr_q <= cur_q;
-          offer_beats_m1_q <= burst_beats_m1;
-          beat_q <= '0;
-          started_q <= 1'b0;
-          state_q <= DrUnitRead;
-        end
-
+        // Read the rows of one burst after another
         DrUnitRead: begin
           if (rd_take) begin
             if (row_cur == row_last) begin
               started_q <= 1'b0;
-              beat_q <= beat_q + 1'b1;
-              if (beat_q == beats_m1_q) state_q <= DrUnitLast;
+              if (burst_last) begin
+                state_q <= DrUnitLast;
+              end else begin
+                cur_q <= cur_q + ((addr_t'(burst_beats_m1) + 1'b1) << LineOffsetW);
+              end
             end else begin
               started_q <= 1'b1;
               row_q <= row_cur + 1'b1;
@@ -497,29 +556,11 @@ module sph_lsq_drain
           end
         end
 
-        DrUnitLast: state_q <= DrUnitCheck;
-
-        DrUnitCheck: begin
-          if (!offer_empty) begin
-            state_q <= DrOffer;
-          end else begin
-            cur_q   <= cur_q + ((addr_t'(beats_m1_q) + 1'b1) << LineOffsetW);
-            state_q <= burst_last_q ? DrFinish : DrUnitBurst;
-          end
-        end
-
-        DrOffer: begin
-          if (grant_i) state_q <= DrCopy;
-        end
-
-        DrCopy: begin
-          if (taken_i) begin
-            if (group_q) begin
-              state_q <= DrLine;
-            end else begin
-              cur_q   <= cur_q + ((addr_t'(beats_m1_q) + 1'b1) << LineOffsetW);
-              state_q <= burst_last_q ? DrFinish : DrUnitBurst;
-            end
+        // Finish once the last burst has its port buffer
+        DrUnitLast: begin
+          if (unit_done) begin
+            if (slot_valid_i) state_q <= setup_unit ? DrUnitRead : DrSetup;
+            else state_q <= DrIdle;
           end
         end
 
@@ -578,10 +619,7 @@ module sph_lsq_drain
 
         DrLine: begin
           if (head_any) begin
-            heads_q[head] <= 1'b0;
-            offer_addr_q <= s_addr_q[head] & ~(addr_t'(LineBytes) - 1'b1);
-            offer_beats_m1_q <= '0;
-            state_q <= DrOffer;
+            if (post_line) heads_q[head] <= 1'b0;
           end else if (group_next_done) begin
             state_q <= DrFinish;
           end else begin
@@ -590,7 +628,10 @@ module sph_lsq_drain
           end
         end
 
-        DrFinish: state_q <= DrIdle;
+        DrFinish: begin
+          if (slot_valid_i) state_q <= setup_unit ? DrUnitRead : DrSetup;
+          else state_q <= DrIdle;
+        end
 
         default: state_q <= DrIdle;
       endcase
@@ -603,24 +644,65 @@ module sph_lsq_drain
       lines_q <= '0;
       cap_valid_q <= 1'b0;
       cap_kind_q <= CapUnit;
-      cap_beat_q <= '0;
+      cap_first_q <= 1'b0;
+      cap_last_q <= 1'b0;
       cap_row_q <= '0;
       cap_ofs_q <= '0;
+      asm_pend_q <= 1'b0;
+      asm_addr_q <= '0;
+      asm_beats_m1_q <= '0;
     end else begin
       cap_valid_q <= rd_take;
       if (rd_take) begin
-        cap_kind_q <= (state_q == DrUnitRead) ? CapUnit : (phase_q ? CapIndex : CapData);
-        cap_beat_q <= beat_q;
-        cap_row_q  <= (state_q == DrUnitRead) ? span_row_t'(row_cur) : grp_row_cur;
-        cap_ofs_q  <= line_ofs;
+        cap_kind_q  <= (state_q == DrUnitRead) ? CapUnit : (phase_q ? CapIndex : CapData);
+        cap_first_q <= !started_q;
+        cap_last_q  <= (row_cur == row_last);
+        cap_row_q   <= (state_q == DrUnitRead) ? span_row_t'(row_cur) : grp_row_cur;
+        cap_ofs_q   <= line_ofs;
       end
-      if (state_q == DrUnitBurst) begin
-        for (int k = 0; k < BurstLines; k++) lines_q[k].strb <= '0;
-      end else if (cap_valid_q && (cap_kind_q == CapUnit)) begin
-        lines_q <= merge_lines;
-      end else if ((state_q == DrLine) && head_any) begin
-        for (int k = 0; k < BurstLines; k++) lines_q[k].strb <= '0;
-        lines_q[0] <= head_line;
+      if (rd_take && (state_q == DrUnitRead) && !started_q) begin
+        asm_addr_q <= cur_q;
+        asm_beats_m1_q <= burst_beats_m1;
+      end
+      if (cap_valid_q && (cap_kind_q == CapUnit)) lines_q <= merge_lines;
+      if (asm_stall) asm_pend_q <= 1'b1;
+      else if (post_pend) asm_pend_q <= 1'b0;
+    end
+  end
+
+  // Port buffers, each held from its post until its port has copied it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_busy_q <= '0;
+      port_granted_q <= '0;
+      port_lines_q <= '0;
+      port_addr_q <= '0;
+      port_beats_m1_q <= '0;
+      port_moq_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (taken_i[p]) begin
+          port_busy_q[p] <= 1'b0;
+          port_granted_q[p] <= 1'b0;
+        end else if (grant_i[p]) begin
+          port_granted_q[p] <= 1'b1;
+        end
+        if ((post_cap || post_pend) && (asm_port == PortW'(p))) begin
+          port_busy_q[p] <= 1'b1;
+          port_granted_q[p] <= 1'b0;
+          port_lines_q[p] <= post_cap ? merge_lines : lines_q;
+          port_addr_q[p] <= asm_addr_q;
+          port_beats_m1_q[p] <= asm_beats_m1_q;
+          port_moq_q[p] <= slot_q.moq;
+        end
+        if (post_line && (line_port == PortW'(p))) begin
+          port_busy_q[p] <= 1'b1;
+          port_granted_q[p] <= 1'b0;
+          port_lines_q[p][0] <= head_line;
+          port_addr_q[p] <= s_addr_q[head] & ~(addr_t'(LineBytes) - 1'b1);
+          port_beats_m1_q[p] <= '0;
+          port_moq_q[p] <= slot_q.moq;
+        end
       end
     end
   end

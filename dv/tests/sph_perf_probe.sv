@@ -230,18 +230,15 @@ module sph_perf_drain_probe
     input ctx_t ctx_i,
     input int   state_i,
     input logic rd_req_i,
-    input logic rd_gnt_i
+    input logic rd_gnt_i,
+    input logic asm_wait_i
 );
 
   string names[] = '{
       "idle",
       "setup",
-      "unit burst",
       "unit read",
       "unit last",
-      "unit check",
-      "offer",
-      "copy",
       "strided init",
       "strided step",
       "group read",
@@ -258,6 +255,7 @@ module sph_perf_drain_probe
     if (ctx_i == '0) begin
       if (state_i < names.size()) sph_perf_pkg::add({"store drain: ", names[state_i]});
       if (rd_req_i && !rd_gnt_i) sph_perf_pkg::add("store drain: buffer read refused");
+      if (asm_wait_i) sph_perf_pkg::add("store drain: burst waits for its port buffer");
     end
   end
 
@@ -340,9 +338,10 @@ bind sph_lsq_wrport sph_perf_wrport_probe u_perf_wrport_probe (
 );
 
 bind sph_lsq_drain sph_perf_drain_probe u_perf_drain_probe (
-    .clk_i   (clk_i),
-    .ctx_i   (ctx_i),
-    .state_i (int'(state_q)),
-    .rd_req_i(rd_req_o),
-    .rd_gnt_i(rd_gnt_i)
+    .clk_i     (clk_i),
+    .ctx_i     (ctx_i),
+    .state_i   (int'(state_q)),
+    .rd_req_i  (rd_req_o),
+    .rd_gnt_i  (rd_gnt_i),
+    .asm_wait_i(asm_blocked)
 );

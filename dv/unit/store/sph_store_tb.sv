@@ -61,10 +61,14 @@ module sph_store_tb;
   logic srt_valid;
   isc_out_t srt;
   logic [NumPorts-1:0] offer_valid;
-  st_offer_t offer;
-  st_lines_t lines;
+  st_offer_t [NumPorts-1:0] offer;
+  st_lines_t [NumPorts-1:0] lines;
   logic [NumPorts-1:0][NumCtx-1:0] grant;
   logic [NumPorts-1:0][NumCtx-1:0] taken;
+  logic [NumPorts-1:0] drain_grant;
+  logic [NumPorts-1:0] drain_taken;
+  logic post;
+  moq_idx_t post_moq;
   logic [NumPorts-1:0] aw_valid;
   axi_aw_t [NumPorts-1:0] aw;
   logic [NumPorts-1:0] aw_ready;
@@ -151,8 +155,10 @@ module sph_store_tb;
       .offer_valid_o(offer_valid),
       .offer_o      (offer),
       .lines_o      (lines),
-      .grant_i      (|grant),
-      .taken_i      (|taken)
+      .grant_i      (drain_grant),
+      .taken_i      (drain_taken),
+      .post_o       (post),
+      .post_moq_o   (post_moq)
   );
 
   sph_isc u_isc (
@@ -176,10 +182,13 @@ module sph_store_tb;
       port_offer = '0;
       port_offer[0] = offer_valid[p];
       port_offers = '0;
-      port_offers[0] = offer;
+      port_offers[0] = offer[p];
       port_lines = '0;
-      port_lines[0] = lines;
+      port_lines[0] = lines[p];
     end
+
+    assign drain_grant[p] = grant[p][0];
+    assign drain_taken[p] = taken[p][0];
 
     sph_lsq_wrport u_wrport (
         .clk_i        (clk),
