@@ -510,9 +510,11 @@ slot RAMs in turn, one row a cycle.
 
 * Unit-stride, whole-register and mask stores go through the line cutter.
   It cuts the bytes of the micro-op into bursts of up to 4 lines that stay
-  inside one 256-byte chunk, reads the rows each line needs and sets a strobe
-  for every byte that is active (inside ``vstart`` to ``vl`` and, for a
-  masked store, with its mask bit set).
+  inside one 256-byte chunk, reads each row that the burst covers once and
+  sets a strobe for every byte that is active (inside ``vstart`` to ``vl``
+  and, for a masked store, with its mask bit set). The rows of one burst
+  after another are read back to back, so an aligned 4-line burst takes two
+  reads.
 * Strided and indexed stores form groups of 16 aligned element numbers. The
   drain reads the group's data rows and index rows, adds the base to each
   index (or steps the strided addresses by 16 times the stride), drops
@@ -522,6 +524,16 @@ slot RAMs in turn, one row a cycle.
   keep the highest element.
 * A burst without any strobe is not sent, and a group without any element is
   not sorted. An all-masked store therefore produces no AXI traffic.
+
+Each drain has one burst buffer per port, besides the buffer in which it
+assembles the next burst. A finished burst moves to the buffer of its port
+as soon as that buffer is free, and is offered there until the port grants
+it. The buffer is free again as soon as the port grants the burst. A context can therefore offer a burst on every port at once while
+it assembles the next one, and the bursts of one port leave in the order
+they were cut. The memory-order queue counts a burst from the cycle it
+enters a port buffer until its B response, so a store is never finished
+while one of its bursts still waits in the drain. The drain takes its next
+micro-op in the cycle that finishes the last one.
 
 The sorter drops the groups of a context that is flushed. A drain whose group
 is in the sorter at a flush of its context sends the group again with the new
@@ -559,8 +571,14 @@ allocated in the cycle in which the port loads the AW register, together
 with a staging buffer. The port has two staging buffers of 4 beats in a RAM
 behind ``sph_ram_1r1w``. The burst is copied into its buffer one beat a cycle
 while the other buffer drains on W, and W follows AW order. The hold check
-uses the trackers as they were one cycle earlier, which is safe because a
-context offers its next burst only after the previous one has been copied.
+uses the trackers as they were one cycle earlier. That is safe because a
+port grants an offer only after it has seen it for a cycle, and the tracker
+of the context's previous burst on that port was allocated at that burst's
+grant, before the next offer could be seen. The port keeps the granted burst
+in a copy register, so the drain's buffer is free again at the grant. W
+sends a beat as soon as it has been copied, and it moves to the other
+buffer's first beat right after the last beat of this one, so the port can
+send a beat every cycle.
 
 Limits of this release
 ~~~~~~~~~~~~~~~~~~~~~~

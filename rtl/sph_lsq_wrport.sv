@@ -66,7 +66,6 @@ module sph_lsq_wrport
   logic [1:0][1:0] buf_beats_m1_q;
   logic next_buf_q;
   logic copy_active_q;
-  ctx_t copy_ctx_q;
   logic [1:0] copy_beat_q;
   logic [1:0] copy_beats_m1_q;
   logic copy_buf_q;
@@ -204,19 +203,38 @@ module sph_lsq_wrport
 
   // Data channel reads the staging array one beat ahead
   // The array gives its data for one cycle only, so a beat that W holds back is read again.
+  // A beat may be read once the copy has written it, before the whole burst is in, and the
+  // other buffer's first beat is read with the last beat of this one, so that W has no gap.
   logic w_next;
+  logic w_switch;
   logic w_hold;
   logic w_last;
   logic w_fire;
   logic rd_en;
   logic [1:0] rd_beat;
+  logic [2:0] rd_addr;
+  logic [1:0][BurstLines-1:0] beat_in;
+
+  // Mark the beats that the copy has written
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      for (int k = 0; k < BurstLines; k++) begin
+        beat_in[i][k] = buf_full_q[i]
+            || (copy_active_q && (copy_buf_q == 1'(i)) && (copy_beat_q > 2'(k)));
+      end
+    end
+  end
+
   assign w_last = (w_beat_q == buf_beats_m1_q[w_ptr_q]);
   assign w_valid_o = w_data_q;
   assign w_fire = w_valid_o && w_ready_i;
-  assign w_next = buf_full_q[w_ptr_q] && buf_aw_q[w_ptr_q] && (!w_data_q || (w_fire && !w_last));
-  assign w_hold = w_valid_o && !w_ready_i;
-  assign rd_en = w_next || w_hold;
   assign rd_beat = (w_data_q && !w_hold) ? w_beat_q + 1'b1 : w_beat_q;
+  assign w_next = buf_aw_q[w_ptr_q] && beat_in[w_ptr_q][rd_beat]
+      && (!w_data_q || (w_fire && !w_last));
+  assign w_switch = w_fire && w_last && buf_aw_q[!w_ptr_q] && beat_in[!w_ptr_q][0];
+  assign w_hold = w_valid_o && !w_ready_i;
+  assign rd_en = w_next || w_switch || w_hold;
+  assign rd_addr = w_switch ? {!w_ptr_q, 2'd0} : {w_ptr_q, rd_beat};
 
   always_comb begin
     w_o.data = ram_rdata[AxiDataW-1:0];
@@ -224,8 +242,15 @@ module sph_lsq_wrport
     w_o.last = w_last;
   end
 
-  st_line_t copy_line;
-  assign copy_line = lines_i[copy_ctx_q][copy_beat_q];
+  // Hold the granted burst, so that its drain can offer the next one at once
+  st_lines_t copy_lines_q;
+  st_line_t  copy_line;
+
+  always_ff @(posedge clk_i) begin
+    if (take) copy_lines_q <= lines_i[take_ctx];
+  end
+
+  assign copy_line = copy_lines_q[copy_beat_q];
 
   sph_ram_1r1w #(
       .Depth(2 * BurstLines),
@@ -233,7 +258,7 @@ module sph_lsq_wrport
   ) u_stage_ram (
       .clk_i    (clk_i),
       .rd_en_i  (rd_en),
-      .rd_addr_i({w_ptr_q, rd_beat}),
+      .rd_addr_i(rd_addr),
       .rd_data_o(ram_rdata),
       .wr_en_i  (copy_active_q),
       .wr_addr_i({copy_buf_q, copy_beat_q}),
@@ -241,10 +266,7 @@ module sph_lsq_wrport
   );
 
   // Copy the granted burst into its staging buffer
-  always_comb begin
-    taken_o = '0;
-    if (copy_last) taken_o[copy_ctx_q] = 1'b1;
-  end
+  assign taken_o = arb_grant;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -254,7 +276,6 @@ module sph_lsq_wrport
       buf_beats_m1_q <= '0;
       next_buf_q <= 1'b0;
       copy_active_q <= 1'b0;
-      copy_ctx_q <= '0;
       copy_beat_q <= '0;
       copy_beats_m1_q <= '0;
       copy_buf_q <= 1'b0;
@@ -274,13 +295,12 @@ module sph_lsq_wrport
         buf_beats_m1_q[next_buf_q] <= take_offer.beats_m1;
         next_buf_q <= !next_buf_q;
         copy_active_q <= 1'b1;
-        copy_ctx_q <= take_ctx;
         copy_beat_q <= '0;
         copy_beats_m1_q <= take_offer.beats_m1;
         copy_buf_q <= next_buf_q;
       end
       if (aw_valid_q && aw_ready_i) buf_aw_q[aw_buf_q] <= 1'b1;
-      if (w_next) w_data_q <= 1'b1;
+      if (w_next || w_switch) w_data_q <= 1'b1;
       else if (w_fire) w_data_q <= 1'b0;
       if (w_fire) begin
         if (w_last) begin

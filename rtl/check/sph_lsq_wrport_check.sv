@@ -22,6 +22,7 @@ module sph_lsq_wrport_check
     input logic                                        take,
     input wr_trk_t                                     take_trk,
     input logic                                        copy_active_q,
+    input logic                                        copy_last,
     input logic         [          1:0]                buf_aw_q,
     input logic                                        w_ptr_q,
     input logic         [ NumWrTrk-1:0]                trk_valid_q,
@@ -86,11 +87,13 @@ module sph_lsq_wrport_check
   a_aw_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni) aw_valid_o |-> trk_valid_q[aw_o.id]);
 
-  // Send W only after its AW, and report a copy only while one runs
+  // Send W only after its AW, and take a burst only once the last copy is on its final beat
   a_w_after_aw :
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_valid_o |-> buf_aw_q[w_ptr_q]);
-  a_taken_copy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (taken_o != '0) |-> copy_active_q);
+  a_taken_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) taken_o == grant_o);
+  a_take_copy_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> !copy_active_q || copy_last);
 
   // Keep an offer until it is granted
   for (genvar c = 0; c < NumCtx; c++) begin : gen_ctx
@@ -118,6 +121,7 @@ bind sph_lsq_wrport sph_lsq_wrport_check u_wrport_check (
     .take         (take),
     .take_trk     (take_trk),
     .copy_active_q(copy_active_q),
+    .copy_last    (copy_last),
     .buf_aw_q     (buf_aw_q),
     .w_ptr_q      (w_ptr_q),
     .trk_valid_q  (trk_valid_q),
