@@ -261,6 +261,14 @@ that count over the window's cycles. The other contexts are disabled.
 ``make throughput`` then repeats the run with them enabled and idle, where
 they keep their minimums, and reports it without a target.
 
+Probes bound into the units (``dv/tests/sph_perf_probe.sv``) count, over the
+same window, what each stage waits on: rename stalls by cause, instruction
+queue, memory-order queue and ROB occupancy, RS entries by kind and idle
+selects, read and write trackers held, AR, R, AW, W and B transfers per
+cycle, returned lines that wait for their load's dispatch, and the store
+drain's states. Each run prints them as lines that start with ``budget:``,
+as rates per cycle summed over the banks or ports.
+
 **Fairness.** Contexts 0 to 3 get weights 1, 1, 2 and 4 in ARB and all run
 the throughput loop on their own buffers, with enough instructions queued
 that none ever waits on its core. After 10,000 cycles the test reads every
@@ -303,10 +311,10 @@ Large build, seed 1, in Verilator.
      - Result
      - Status
    * - Throughput
-     - 3.35 FP64 FMAs per cycle (21% of 16)
+     - 7.91 FP64 FMAs per cycle (49.5% of 16)
      - Missed
    * - Throughput, three idle contexts enabled
-     - 2.96 FP64 FMAs per cycle
+     - 7.91 FP64 FMAs per cycle
      - No target
    * - Fairness, four contexts
      - Shares 0.160, 0.160, 0.320 and 0.360 against 0.125, 0.125, 0.25 and
@@ -335,7 +343,10 @@ Large build, seed 1, in Verilator.
      - Not measured, indexed loads trap as illegal instructions
      - No target
 
-The single-context loop commits about a fifth of the FMAs the lanes can do.
+The single-context loop commits about half of the FMAs the lanes can do.
+Its window is held by the instruction queue and the memory-order queue of
+the context, which are full in nearly every cycle, while each read port
+moves half a line a cycle.
 With four contexts, the weight-4 context gets about 36% where 50% is its
 share, while the other three keep their weights in proportion, and the
 split comes within 2% once it goes idle. Beside strided loads, the victim's
