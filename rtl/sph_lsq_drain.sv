@@ -167,8 +167,12 @@ module sph_lsq_drain
   // unit-stride store starts its reads in the cycle after it is taken.
   logic slot_look;
   logic slot_open;
-  st_slot_t su_slot;
-  st_desc_t su_desc;
+  uop_idx_t su_uop;
+  mem_mode_e su_mode;
+  logic [1:0] su_size_log;
+  addr_t su_base;
+  vl_t su_elem_lo;
+  vl_t su_elem_hi;
   reg_byte_t setup_lo;
   reg_byte_t setup_hi;
   logic setup_empty;
@@ -179,8 +183,12 @@ module sph_lsq_drain
   logic [15:6] setup_last;
 
   assign slot_look = (state_q == DrIdle) || (state_q == DrFinish) || (state_q == DrUnitLast);
-  assign su_slot   = slot_look ? slot_i : slot_q;
-  assign su_desc   = slot_look ? desc_i : desc_q;
+  assign su_uop = slot_look ? slot_i.uop : slot_q.uop;
+  assign su_mode = slot_look ? desc_i.mode : desc_q.mode;
+  assign su_size_log = slot_look ? desc_i.size_log : desc_q.size_log;
+  assign su_base = slot_look ? desc_i.base : desc_q.base;
+  assign su_elem_lo = slot_look ? desc_i.elem_lo : desc_q.elem_lo;
+  assign su_elem_hi = slot_look ? desc_i.elem_hi : desc_q.elem_hi;
 
   always_comb begin
     logic [GroupByteW-1:0] reg_base;
@@ -190,18 +198,18 @@ module sph_lsq_drain
     logic [GroupByteW-1:0] lo;
     logic [GroupByteW-1:0] hi;
     addr_t reg_addr;
-    reg_base = GroupByteW'(su_slot.uop) << RegLog;
-    reg_end = (GroupByteW'(su_slot.uop) + 1'b1) << RegLog;
-    body_lo = GroupByteW'(su_desc.elem_lo) << su_desc.size_log;
-    body_hi = GroupByteW'(su_desc.elem_hi) << su_desc.size_log;
+    reg_base = GroupByteW'(su_uop) << RegLog;
+    reg_end = (GroupByteW'(su_uop) + 1'b1) << RegLog;
+    body_lo = GroupByteW'(su_elem_lo) << su_size_log;
+    body_hi = GroupByteW'(su_elem_hi) << su_size_log;
     lo = (body_lo > reg_base) ? body_lo : reg_base;
     hi = (body_hi < reg_end) ? body_hi : reg_end;
     setup_empty = (lo >= hi);
     setup_lo = reg_byte_t'(lo - reg_base);
     setup_hi = setup_empty ? '0 : reg_byte_t'(hi - reg_base);
-    setup_gi = (vl_t'(setup_lo) >> su_desc.size_log) & ~vl_t'(SorterWidth - 1);
-    setup_unit = (su_desc.mode inside {MemUnit, MemWhole, MemMask}) && !setup_empty;
-    reg_addr = su_desc.base + (addr_t'(su_slot.uop) << RegLog);
+    setup_gi = (vl_t'(setup_lo) >> su_size_log) & ~vl_t'(SorterWidth - 1);
+    setup_unit = (su_mode inside {MemUnit, MemWhole, MemMask}) && !setup_empty;
+    reg_addr = su_base + (addr_t'(su_uop) << RegLog);
     setup_cur = (reg_addr + addr_t'(setup_lo)) & ~(addr_t'(LineBytes) - 1'b1);
     setup_last = 10'((reg_addr + addr_t'(setup_hi) - 1'b1) >> LineOffsetW);
     setup_init = !str_valid_q || (str_moq_q != slot_q.moq)
