@@ -658,6 +658,14 @@ that count over the window's cycles. The other contexts are disabled.
 ``make throughput`` then repeats the run with them enabled and idle, where
 they keep their minimums, and reports it without a target.
 
+Probes bound into the units (``dv/tests/sph_perf_probe.sv``) count, over the
+same window, what each stage waits on: rename stalls by cause, instruction
+queue, memory-order queue and ROB occupancy, RS entries by kind and idle
+selects, read and write trackers held, AR, R, AW, W and B transfers per
+cycle, returned lines that wait for their load's dispatch, and the store
+drain's states. Each run prints them as lines that start with ``budget:``,
+as rates per cycle summed over the banks or ports.
+
 **Fairness.** Contexts 0 to 3 get weights 1, 1, 2 and 4 in ARB and all run
 the same load and FMA loop on their own buffers: ``vsetvli`` at SEW 64,
 LMUL 8 and VLMAX, then vle64 v8 and vfmacc.vv v16, v24, v8 repeated over four
@@ -719,10 +727,10 @@ Large build, seed 1, in Verilator.
      - Result
      - Status
    * - Throughput
-     - 3.35 FP64 FMAs per cycle (21% of 16)
+     - 7.91 FP64 FMAs per cycle (49.5% of 16)
      - Missed
    * - Throughput, three idle contexts enabled
-     - 2.96 FP64 FMAs per cycle
+     - 7.91 FP64 FMAs per cycle
      - No target
    * - Fairness, four contexts on the load and FMA loop
      - Shares 0.125, 0.125, 0.250 and 0.500, at most 0.1% off. The contexts
@@ -759,6 +767,11 @@ Large build, seed 1, in Verilator.
    * - Mixed, gathers against unit-stride, previous release, not run again
      - Not measured, indexed loads trap as illegal instructions
      - No target
+
+The single-context loop commits about half of the FMAs the lanes can do.
+Its window is held by the instruction queue and the memory-order queue of
+the context, which are full in nearly every cycle, while each read port
+moves half a line a cycle.
 
 The fairness and isolation rows come from the probes that the testbench
 binds into rename, decode, the ROB, the store drain and the read trackers.
