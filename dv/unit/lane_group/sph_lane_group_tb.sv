@@ -1088,6 +1088,10 @@ module sph_lane_group_tb;
       load_step = op_payload(load_job);
       load_step.rd_vs1 = 1'b0;
       load_step.rd_vs2 = 1'b0;
+
+      // Give a load row its byte enables, one set of four per delivered half
+      load_step.scalar = '0;
+      for (int b = 0; b < LgRowW / 8; b++) load_step.scalar[b] = load_step.active[b/4];
     end
     xfer_job = pick_step(1 << JobXfer, xfer_job);
     if (xfer_job != null) begin
