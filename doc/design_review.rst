@@ -290,3 +290,117 @@ buffer admission rule were worked through without a fault.
        reset values a masked micro-op commits within 454 cycles.
      - ``iso_min_share_xlu``, which checks a masked ``vadd.vv`` against the
        restated bound beside three contexts running register gathers.
+
+Fourth review
+-------------
+
+The changes made since the third review were reviewed from the documents
+alone: fault-only-first loads, mask loads and stores and whole-register
+stores, the window check of strided and indexed stores before commit, load
+posts after every line of the micro-op, the arbiters' credit refill and
+shared tracker claims, the weighted store data buffer read port, the store
+drain's port buffers and the write port's copy register, the cross-lane
+pipeline stages, the cross-lane term of the commit bound and the dropped
+writes of flushed lines. The commit bound's arithmetic, the throughput
+loop's store data buffer budget and the write port's tracker check were
+worked through without a fault. Findings 28 to 32 are open. The answers to
+25, 26 and 27 come from reading the RTL, not from a new test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 9 30 27
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 25
+     - On port 0, context A waits on the shared read trackers with credit
+       40, which are held by context B's early lines. B's dispatched
+       single-beat read inside its minimum has no credit. If no refill
+       happens while A holds credit, B is never granted, and A's burst
+       never fits.
+     - Serious, deadlock
+     - No change. The arbiter refills when a context that can be granted
+       requests and none of those has the credit, and a context that waits
+       on a pool comes in on the wait input, so A neither starts nor blocks
+       the refill and B gets credit. B's dispatched read also takes one of
+       the 8 trackers of its minimum that early loads may not take, so A's
+       claim on the shared pool never holds it. The document now says that
+       only requesters decide a refill.
+     - Not covered by a test that forces the case.
+   * - 26
+     - 15 older instructions wait at rename and an unmasked ``vle64ff.v``
+       starts early. If the LSQ answered before the load's micro-ops left
+       the full instruction queue, decode would have no room for the
+       closing ``vset`` entry.
+     - Serious, hang
+     - No change. The LSQ answers only after its walker has left the load's
+       last micro-op, and the walker takes a micro-op only after dispatch,
+       so the load has left the queue. The issue checker asserts room at the
+       push.
+     - The assertion in ``sph_issue_ctx_check``, with ``mem_fof`` and
+       ``mem_fof_window_add``.
+   * - 27
+     - ``vle64ff.v`` at LMUL 2, vl 128. Every line of micro-op 1 returns
+       first, then line 5 of micro-op 0 returns SLVERR, so vl becomes 40.
+       If micro-op 1 had been posted as delivered, its register would
+       commit loaded data past the new vl.
+     - Moderate, wrong data
+     - No change. The walker posts the micro-ops of a load in order, so
+       micro-op 1 is posted only after every line of micro-op 0 has
+       returned, when the trimmed vl is known.
+     - ``fof_bus_error``.
+   * - 28
+     - ``vle64.v v8`` and a dependent ``vfmacc``. Line 0 returns at cycle
+       40 and the last line at cycle 300. Because posts wait for every line
+       of the micro-op, the FMA on row 0 starts at cycle 300, while the
+       requirements ask for chaining on the first returned beats.
+     - Moderate, requirement
+     - Not fixed yet. Rows should be posted as their lines arrive, and a
+       late read error should then be repaired by copying ``old_vd`` over
+       the faulting micro-op's elements from vstart before the flush
+       (finding 21's first fix).
+     - ``chain_fmacc`` checks results only, not the start of the FMA.
+   * - 29
+     - An older ``vle64`` traps while a ``vle64ff.v`` behind it waits. A
+       flush clears decode's hold and a later answer outside a hold is
+       dropped, but an answer for the flushed load that arrives after a new
+       fault-only-first load was accepted would be taken, because
+       ``fof_done_t`` carries no epoch.
+     - Moderate, wrong vl
+     - Not fixed yet. The LSQ drops a pending answer at the context's flush
+       and sends none in the flush cycle, and decode drops an answer in the
+       flush cycle, which leaves only an answer that the walker forms after
+       the flush. Carry the epoch in ``fof_done_t`` and have decode drop an
+       answer of another epoch.
+     - Not covered.
+   * - 30
+     - A ``vs8r.v`` faults at byte 3,000. The fault element and vstart hold
+       at most the largest element index at SEW 32 (1,023 on the large
+       build), so the reported vstart is wrong and the store cannot be
+       resumed.
+     - Moderate, wrong vstart
+     - Not fixed yet. Widen vstart, the ROB's next vstart and the
+       completion response's vstart to 12 bits (10 on the small build).
+     - ``mem_whole_store_fault`` faults below byte 1,024 only.
+   * - 31
+     - A ``vsuxei64`` passes its window check, then an APB write lowers the
+       window bound before the store drains. The drain drops the elements
+       now outside the window without an error, while a ``vse64`` in the
+       same position writes past the new bound.
+     - Moderate, stated rule
+     - Not fixed yet. Either check stores before commit only, or check every
+       store kind again in the drain and raise the imprecise store error,
+       and state the rule in the interface guide.
+     - Not covered.
+   * - 32
+     - The rename and RS select bounds let each other context spend a full
+       refill before the victim, while the cross-lane term allows one more
+       grant each. Counted the same way, the masked bound is 478 cycles at
+       reset values, not 454.
+     - Minor, stated bound
+     - Not fixed yet. Restate the cross-lane term with a refill per context,
+       or state that the XLU's arbiter turns after every grant.
+     - ``iso_min_share_xlu`` measures 23 cycles, far inside either bound.

@@ -396,7 +396,9 @@ credit (``ARB[15:8]``). Credits are held in 10 bits and saturate at 1023.
 Every weighted arbiter (rename, RS select, the XLU's read port, the store data
 buffer's read port, and tracker allocation and the return crossbar on each
 port) refills credit only in a cycle in which some context requests and none
-has the credit for it. Waiting contexts gain their weight with each such
+of the requesting contexts has the credit for it. A context that only waits
+on a pool is not a requester, so it neither starts nor blocks a refill.
+Waiting contexts gain their weight with each such
 refill, but a cycle in which every context only waits is not a round. This
 keeps the waiting contexts' credits apart, because credits that all reach the
 limit would leave the grants in plain turn.
