@@ -303,8 +303,9 @@ drain's port buffers and the write port's copy register, the cross-lane
 pipeline stages, the cross-lane term of the commit bound and the dropped
 writes of flushed lines. The commit bound's arithmetic, the throughput
 loop's store data buffer budget and the write port's tracker check were
-worked through without a fault. Findings 28 to 32 are open. The answers to
-25, 26 and 27 come from reading the RTL, not from a new test.
+worked through without a fault. Findings 28 and 30 to 32 are open. The
+answers to 25, 26, 27 and 29 come from reading the RTL, not from a new
+test.
 
 .. list-table::
    :header-rows: 1
@@ -370,12 +371,14 @@ worked through without a fault. Findings 28 to 32 are open. The answers to
        fault-only-first load was accepted would be taken, because
        ``fof_done_t`` carries no epoch.
      - Moderate, wrong vl
-     - Not fixed yet. The LSQ drops a pending answer at the context's flush
-       and sends none in the flush cycle, and decode drops an answer in the
-       flush cycle, which leaves only an answer that the walker forms after
-       the flush. Carry the epoch in ``fof_done_t`` and have decode drop an
-       answer of another epoch.
-     - Not covered.
+     - No change. A waiting fault-only-first load is not committed, so a
+       flush moves the memory-order queue's walker past it and its answer is
+       never formed. The LSQ also drops a pending answer at the context's
+       flush and sends none in the flush cycle, and decode drops an answer
+       in the flush cycle. Carrying the epoch in ``fof_done_t`` would make
+       the rule local to decode.
+     - ``mem_fof_window_add`` (an older load traps while a ``vle64ff.v``
+       waits behind it).
    * - 30
      - A ``vs8r.v`` faults at byte 3,000. The fault element and vstart hold
        at most the largest element index at SEW 32 (1,023 on the large
