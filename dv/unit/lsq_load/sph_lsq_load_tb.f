@@ -13,6 +13,7 @@ rtl/sph_lsq_rdsort.sv
 rtl/sph_lsq_rdmask.sv
 rtl/sph_lsq_rdport.sv
 rtl/sph_lsq_xbar.sv
+rtl/sph_lsq_stchk.sv
 rtl/sph_lsq_sdb.sv
 rtl/sph_lsq_drain.sv
 rtl/sph_lsq_wrport.sv
