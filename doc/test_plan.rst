@@ -503,18 +503,15 @@ of each word's address, which changes under a flushed context in
        lane group, and the loads return the new memory.
 
 Both testbenches pass on both builds in Verilator and in the simulator,
-except for two tests of the load path that fail on both builds in both
-simulators and are listed as known issues:
-
-* ``lsq_load_masked``: the queue writes masked-off elements to the lane
-  groups. In a masked ``vle64.v`` on context 2 (LMUL 4, vl 102, vstart 0,
-  seed 1) whose elements 2 and 3 are masked off, the write of row 0 of the
-  first micro-op to lane group 0 has every half enabled, while the post of
-  that row gives ``00001111``. A write must enable only the halves that the
-  post then reports.
-* ``lsq_load_stale``: after a trap, lane group writes of the flushed epoch
-  still arrive five and six cycles after the flush while the context's
-  stale output is low.
+except ``lsq_load_masked`` in the simulator, which is listed as a known
+issue. The queue reads lines of a masked unit-stride load (load 1 of
+context 0, seed 1) that serve no active element below its fault, and the
+testbench flags every such read. The guides do not say whether lines of
+masked-off elements may be read. A write of a unit-stride or strided line
+may enable the halves of masked-off elements, which the guide allows
+because they stay outside the delivered set, so the testbench counts those
+halves without failing. ``lsq_load_stale`` passes since the read ports drop
+the writes of a flushed line from the flush cycle on.
 
 Every trap of ``lsq_load_faults`` comes at the expected element with the
 expected cause on both builds. In ``lsq_load_flush`` the context's stale

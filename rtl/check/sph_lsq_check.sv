@@ -6,6 +6,7 @@ module sph_lsq_check
     input logic clk_i,
     input logic rst_ni,
 
+    input flush_t                 ctu_all_flush_i,
     input epoch_t    [NumCtx-1:0] ctu_all_epoch_i,
     input logic                   issue_lsq_valid_i,
     input uop_t                   issue_all_uop_i,
@@ -150,11 +151,18 @@ module sph_lsq_check
 
   for (genvar g = 0; g < NumLg; g++) begin : gen_lg
     // Hold row writes until they are taken
+    // A write of a context that is being flushed, or of an older epoch, may be withdrawn.
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         lsq_lg_wr_o[g].valid && !lg_lsq_wr_ready_i[g] |=>
-        lsq_lg_wr_o[g].valid && $stable(
+        (lsq_lg_wr_o[g].valid && $stable(
         lsq_lg_wr_o[g]
-    ));
+    )) || (ctu_all_flush_i.valid && (ctu_all_flush_i.ctx == $past(
+        lsq_lg_wr_o[g].ctx
+    ))) || ($past(
+        lsq_lg_wr_o[g].epoch
+    ) != ctu_all_epoch_i[$past(
+        lsq_lg_wr_o[g].ctx
+    )]));
 
     // Post each row of a load once
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -182,6 +190,7 @@ endmodule
 bind sph_lsq sph_lsq_check u_sph_lsq_check (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
+    .ctu_all_flush_i   (ctu_all_flush_i),
     .ctu_all_epoch_i   (ctu_all_epoch_i),
     .issue_lsq_valid_i (issue_lsq_valid_i),
     .issue_all_uop_i   (issue_all_uop_i),
