@@ -532,8 +532,10 @@ A transfer step reads row ``row`` of ``src`` and sends it on ``lg_lsq_xfer``
 LSQ always accepts transfer data.
 
 Load data reaches the VRF on ``lsq_lg_wr`` (``vrf_wr_t``), one row slice per
-cycle per lane group, with a valid/ready handshake. Only the halves in
-``half_en`` are written. The lane group merges a partial word by
+cycle per lane group, with a valid/ready handshake. A write of a context
+that is being flushed, or of an older epoch, can be withdrawn before it is
+taken, because the LSQ drops the writes of a flushed line from the flush
+cycle on. Only the halves in ``half_en`` are written. The lane group merges a partial word by
 read-modify-write. A write accepted in cycle ``t`` is seen by every read the
 lane group starts after cycle ``t``. When every element of a row slice has
 been delivered or cut (tail, mask, fault), the LSQ sends one ``row_post_t``
