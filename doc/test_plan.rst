@@ -678,12 +678,14 @@ the other three against 1:1:2, and their total must reach at least 90% of
 the four-context total, because the idle context's share goes to the
 others.
 
-The throughput loop (with its vse64) is not used for the target, because
-each context is then held by its own store drain, which cuts one burst at a
-time. ``make fairness`` reports it without a target (``kernel=loop``), and
+The target is checked on the load and FMA loop because it saturates the
+shared resources whatever the store path does. The throughput loop (with
+its vse64) was held by each context's own store drain before the drain read
+each row once per burst, and it now comes within 0.3% of each share as
+well. ``make fairness`` reports it without a target (``kernel=loop``), and
 two mixed cases as well: the SEW 32 loop on contexts 0 and 2 against the
 SEW 64 loop on 1 and 3, and gathers on contexts 0 and 2 against the
-unit-stride loop on 1 and 3.
+SEW 64 loop on 1 and 3.
 
 **Isolation.** Context 0 is the victim. It issues a vle64 of 256 elements
 (LMUL 4) alone in flight, with a random gap of 10 to 60 cycles between
@@ -740,29 +742,26 @@ Large build, seed 1, in Verilator.
      - Met
    * - Fairness, four contexts on the throughput loop with its store
        (``kernel=loop``)
-     - Shares 0.180, 0.178, 0.280 and 0.362, up to 44% off. Context 3 has
-       its memory-order queue full in 98% of the cycles and its store drain
-       busy in 97%, at about 16 cycles a 4-beat burst
+     - At most 0.3% off each share. With context 3 idle, the three commit
+       90.6% of the four-context total
      - No target
    * - Isolation
      - Victim 99th percentile 167 cycles, median 151, against 121 unloaded,
        1.38 times. Its load micro-ops wait at rename for shared RS entries
        in 60% of its busy cycles
      - Met
-   * - Isolation, strided stand-in, previous release, not run again
-     - Victim median 14,071 cycles and 99th percentile at least 98,768 over
-       the 5 loads that finished within the budget, against 136 unloaded
+   * - Isolation beside strided loads instead of gathers
+     - Victim 99th percentile 166 cycles against 121 unloaded, 1.37 times
      - No target
    * - Coalescing
      - 0.800 requests per distinct line, 16,547 ARs for 20,674 lines in
        1,899 groups. The ARs carry 20,674 beats, one per distinct line
      - Met
-   * - Mixed, SEW 32 loop on contexts 0 and 2 against SEW 64 on 1 and 3,
-       previous release, not run again
-     - Shares 0.209, 0.104, 0.416 and 0.271
+   * - Mixed, SEW 32 loop on contexts 0 and 2 against SEW 64 on 1 and 3
+     - Shares 0.182, 0.091, 0.364 and 0.363, up to 45.7% off
      - No target
-   * - Mixed, gathers against unit-stride, previous release, not run again
-     - Not measured, indexed loads trap as illegal instructions
+   * - Mixed, gathers on contexts 0 and 2 against the SEW 64 loop on 1 and 3
+     - Shares 0.010, 0.231, 0.016 and 0.743, up to 93.6% off
      - No target
 
 The single-context loop commits about half of the FMAs the lanes can do.
