@@ -72,6 +72,7 @@ module sph_ctu_rob_formal
   logic [RobEntries-1:0] illegal_q;
   logic [RobEntries-1:0] fault_q;
   logic [RobEntries-1:0] lsq_wait_q;
+  logic [RobEntries-1:0] held_q;
   logic fault_pend_q;
 
   logic flush_en;
@@ -81,6 +82,8 @@ module sph_ctu_rob_formal
   logic fault_hit;
   rob_idx_t lsq_offset;
   logic fault_commit;
+  logic alloc_held;
+  logic inst_end;
   logic resp_push;
   logic resp_pop;
   tag_t next_inst;
@@ -93,12 +96,15 @@ module sph_ctu_rob_formal
   assign fault_hit = lsq_hit && lsq_rob_done_i.fault;
   assign lsq_offset = lsq_rob_done_i.rob - head_q;
   assign fault_commit = commit.valid && fault_q[head_q];
-  assign resp_push = (commit.valid && commit.last && !fault_commit) || flush_en;
+  assign alloc_held = issue_rob_alloc_i.fof && !issue_rob_alloc_i.vset;
+  assign inst_end = commit.valid && commit.last && !fault_commit && !held_q[head_q];
+  assign resp_push = inst_end || flush_en;
   assign resp_pop = cmpl_valid && core_rob_cmpl_ready_i;
   assign next_inst = alloc_inst_q + tag_t'(alloc_mid_q);
 
   // Number micro-ops in vd and instructions in the tag, and respect full
-  // An illegal instruction never reaches the LSQ, so it never waits for it.
+  // An illegal instruction never reaches the LSQ, so it never waits for it. A fault-only-first
+  // load keeps its tag for the vset entry that closes it.
   always_comb begin
     if (rst_ni && issue_rob_alloc_i.valid) begin
       assume (issue_rob_alloc_i.vd == alloc_seq_q);
@@ -139,10 +145,10 @@ module sph_ctu_rob_formal
         count_q <= count_q + CountW'(alloc_hit) - CountW'(commit.valid);
         commit_seq_q <= commit_seq_q + seq_t'(commit.valid);
         if (alloc_hit) begin
-          alloc_inst_q <= alloc_inst_q + tag_t'(issue_rob_alloc_i.last);
-          alloc_mid_q  <= !issue_rob_alloc_i.last;
+          alloc_inst_q <= alloc_inst_q + tag_t'(issue_rob_alloc_i.last && !alloc_held);
+          alloc_mid_q  <= !issue_rob_alloc_i.last || alloc_held;
         end
-        if (commit.valid && commit.last && !fault_commit) begin
+        if (inst_end) begin
           head_inst_q <= head_inst_q + tag_t'(1);
         end
       end
@@ -159,6 +165,7 @@ module sph_ctu_rob_formal
       illegal_q[head_q+rob_idx_t'(count_q)]  <= issue_rob_alloc_i.trap;
       fault_q[head_q+rob_idx_t'(count_q)]    <= 1'b0;
       lsq_wait_q[head_q+rob_idx_t'(count_q)] <= issue_rob_alloc_i.wait_lsq;
+      held_q[head_q+rob_idx_t'(count_q)]     <= alloc_held;
     end
   end
 
@@ -256,7 +263,8 @@ module sph_ctu_rob_formal
         if (count_q != '0) begin
           assert (u_dut.info_q[head_q].tag == head_inst_q);
           assert (alloc_inst_q ==
-                  u_dut.info_q[last_entry].tag + tag_t'(u_dut.info_q[last_entry].last));
+                  u_dut.info_q[last_entry].tag +
+                  tag_t'(u_dut.info_q[last_entry].last && !held_q[last_entry]));
         end else begin
           assert (alloc_inst_q == head_inst_q);
         end
@@ -270,9 +278,11 @@ module sph_ctu_rob_formal
           assert (u_dut.state_q[e].trap == (illegal_q[e] || fault_q[e]));
           assert (u_dut.state_q[e].mem_fault == fault_q[e]);
           assert (u_dut.state_q[e].lsq_pending == lsq_wait_q[e]);
+          assert (held_q[e] == (u_dut.info_q[e].fof && !u_dut.info_q[e].vset));
           assert (!(illegal_q[e] && (lsq_wait_q[e] || fault_q[e])));
           if (!fault_pend_q && (offset != '0)) begin
-            assert (u_dut.info_q[e].tag == u_dut.info_q[prev].tag + tag_t'(u_dut.info_q[prev].last));
+            assert (u_dut.info_q[e].tag ==
+                    u_dut.info_q[prev].tag + tag_t'(u_dut.info_q[prev].last && !held_q[prev]));
           end
         end
       end
