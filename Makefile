@@ -254,7 +254,7 @@ mutants:
 
 # Formal proofs at small sizes
 formal:
-	formal/run.sh
+	JOBS=$(JOBS) formal/run.sh
 
 # Build the RVV programs and trace them through Spike, outside CI
 programs:

@@ -6,6 +6,7 @@ set -u
 cd "$(dirname "$0")"
 out=../build/formal
 jobs=${JOBS:-$(nproc)}
+limit=${FORMAL_LIMIT:-300}
 mkdir -p "$out"
 
 # Proof file and task, longest first
@@ -28,12 +29,19 @@ run_one() {
   local status
 
   rm -f "$out/$name.result"
-  sby -f -d "$out/$name" "$file" $task > "$out/$name.log" 2>&1
-  status=$(awk '{print $1; exit}' "$out/$name/status" 2>/dev/null)
+
+  # Stop a proof at the limit, which counts as a failure
+  if timeout "$limit" sby -f -d "$out/$name" "$file" $task > "$out/$name.log" 2>&1; then
+    status=$(awk '{print $1; exit}' "$out/$name/status" 2>/dev/null)
+  elif (($? == 124)); then
+    status=TIMEOUT
+  else
+    status=$(awk '{print $1; exit}' "$out/$name/status" 2>/dev/null)
+  fi
   printf '%-32s %-8s %5d s\n' "$name" "${status:-ERROR}" $((SECONDS - start)) | tee "$out/$name.result"
 }
 
-echo "formal: ${#proofs[@]} proofs, $jobs at a time, work folders in build/formal"
+echo "formal: ${#proofs[@]} proofs, $jobs at a time, $limit s each at most, work folders in build/formal"
 
 # Start the proofs
 for proof in "${proofs[@]}"; do
