@@ -14,3 +14,4 @@ rtl/check/sph_lsq_sdb_credit_check.sv
 formal/sph_wdrr_arb_props.sv
 formal/sph_isc_props.sv
 formal/sph_ctu_rob_props.sv
+formal/sph_issue_rename_props.sv
