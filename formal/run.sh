@@ -6,12 +6,13 @@ set -u
 cd "$(dirname "$0")"
 out=../build/formal
 jobs=${JOBS:-$(nproc)}
-limit=${FORMAL_LIMIT:-300}
+limit=${FORMAL_LIMIT:-540}
 mkdir -p "$out"
 
 # Proof file and task, longest first
 proofs=(
   "sph_isc.sby order"
+  "sph_issue_rename.sby bmc"
   "sph_ctu_rob.sby"
   "sph_isc.sby prove"
   "sph_wdrr_arb.sby n4_wide_prove"
