@@ -1,11 +1,11 @@
 Formal proofs
 =============
 
-Three units carry properties that random simulation reaches only rarely: the
+Four units carry properties that random simulation reaches only rarely: the
 weighted deficit arbiter (``sph_wdrr_arb``), the index sort and coalesce
-network (``sph_isc``) and the reorder buffer of one context
-(``sph_ctu_rob``). Each is proved with SymbiYosys on a proof harness in
-``formal/``. The harness instantiates the unit unchanged, drives every input
+network (``sph_isc``), the reorder buffer of one context (``sph_ctu_rob``)
+and the rename unit's free lists and maps (``sph_issue_rename``). Each is
+proved with SymbiYosys on a proof harness in ``formal/``. The harness instantiates the unit unchanged, drives every input
 freely apart from the stated assumptions, keeps a small reference model of
 what must come out, and checks the unit against it with one-expression
 immediate assertions. Where an induction needs it, the harness also ties its
@@ -13,24 +13,29 @@ model to the unit's own registers, and those assertions are proved as well.
 
 You run every proof with::
 
-    formal/run.sh
+    make formal JOBS=4
 
-The script runs the proofs in parallel (``JOBS`` sets how many), prints one
-line per proof with its verdict and wall time, and exits with an error unless
-every proof passes. A failed, undecided or missing proof counts as a failure.
-Work folders, logs and counterexample traces go to ``build/formal/``.
+``formal/run.sh`` runs the proofs in parallel (``JOBS`` sets how many),
+prints one line per proof with its verdict and wall time, and exits with an
+error unless every proof passes. Each proof is stopped after
+``FORMAL_LIMIT`` seconds (600 by default). A failed, undecided, timed-out or
+missing proof counts as a failure. Work folders, logs and counterexample
+traces go to ``build/formal/``.
 
 The same properties are written as concurrent SVA in bound checkers, so the
 simulator checks them in every test. The sorter and reorder buffer checkers
 in ``rtl/check/`` already hold part of them, and the rest are in
-``formal/sph_wdrr_arb_props.sv``, ``formal/sph_isc_props.sv`` and
-``formal/sph_ctu_rob_props.sv``.
+``formal/sph_wdrr_arb_props.sv``, ``formal/sph_isc_props.sv``,
+``formal/sph_ctu_rob_props.sv`` and ``formal/sph_issue_rename_props.sv``,
+which ``rtl/sph_check.f`` binds into every test.
 
 Results
 -------
 
-Run times are wall times on an eight-core host with all proofs running at
-once, which takes under a minute.
+Run times are wall times of ``make formal JOBS=4`` on this release's RTL.
+The whole run took 5 minutes 33 seconds. The eight-core host was shared with
+other jobs at a load average near 37, so the times are several times those
+of an idle host, and the rename proof sets the total.
 
 .. list-table::
    :header-rows: 1
@@ -43,7 +48,7 @@ once, which takes under a minute.
      - At most one grant, and ``grant_valid_o`` and ``grant_idx_o`` agree
        with it
      - k-induction, depth 2, yices
-     - Proved (2 s at N = 2, 9 s at N = 4)
+     - Proved (2 s at N = 2, 19 s at N = 4)
    * - Same
      - A grant goes only to a requester
      - Same
@@ -55,16 +60,16 @@ once, which takes under a minute.
    * - Arbiter, N = 4, WeightW 4, CostW 3, CreditW 8 (as used in the design)
      - All three above
      - k-induction, depth 2, yices
-     - Proved (50 s)
+     - Proved (85 s)
    * - Arbiter, N = 2, CreditW 3
      - A wait of exactly the bound is reachable
      - Cover, depth 40, yices
-     - Reached in step 35 (8 s)
+     - Reached in step 35 (11 s)
    * - Sorter, small build
      - Every accepted group comes out unless its context is flushed or its
        epoch is stale, and nothing else comes out
      - k-induction, depth 1, bitwuzla
-     - Proved (25 s)
+     - Proved (44 s)
    * - Same
      - A group keeps its context, epoch, tag, store and EEW flags
      - Same
@@ -77,12 +82,12 @@ once, which takes under a minute.
    * - Sorter, small build, three sort keys
      - Valid slots come first, in ascending (address, element) order
      - BMC, depth 16, bitwuzla
-     - Passed to depth 16 (40 s)
+     - Passed to depth 16 (80 s)
    * - Reorder buffer, small build, one context
      - Micro-ops commit in allocation order, and nothing allocated before a
        flush commits after it
      - k-induction, depth 2, bitwuzla
-     - Proved (42 s)
+     - Proved (114 s)
    * - Same
      - The ROB never holds more than 32 entries, and ``rob_issue_full_o`` and
        ``rob_issue_tail_o`` follow its occupancy plus the allocation on the
@@ -102,6 +107,28 @@ once, which takes under a minute.
        flag set only on a flush
      - Same
      - Proved
+   * - Rename, small build (112 physical registers), context 0 active and
+       context 1 idle, 9 destinations in flight, architectural registers 0
+       to 3 renamed
+     - Every physical register is held by exactly one of: a free list, one
+       entry of one context's committed map, or one destination in flight
+     - BMC, depth 11, bitwuzla
+     - Passed to depth 11 (333 s)
+   * - Same
+     - A context holds no private register of another context
+     - Same
+     - Same
+   * - Same
+     - The speculative map is the committed map plus the destinations in
+       flight, the committed map follows commits, a flush restores the
+       speculative map from it, and ``old_vd`` of every allocation is the
+       current mapping
+     - Same
+     - Same
+   * - Same
+     - A context never holds more shared registers than its cap
+     - Same
+     - Same
 
 Simulation checks
 -----------------
@@ -141,6 +168,14 @@ Simulation checks
        in ``sph_ctu_check``
    * - ROB responses
      - ``a_resp_pending`` and ``a_resp_in_order`` in ``sph_ctu_rob_props``
+   * - Register ownership
+     - ``a_one_owner`` and ``a_private_own`` in ``sph_issue_rename_props``
+   * - Rename maps
+     - ``a_old_vd_current``, ``a_commit_oldest`` and ``a_maps_follow`` in
+       ``sph_issue_rename_props``
+   * - Shared register cap
+     - ``a_shared_cap`` in ``sph_issue_rename_props``, against the cap
+       written two cycles before the allocation reaches the ROB
 
 Arbiter progress bound
 ----------------------
@@ -179,7 +214,22 @@ Every harness starts in reset. Reset may be asserted again at any time.
 * Reorder buffer: the issue side never allocates while ``rob_issue_full_o``
   is asserted, an illegal micro-op never waits for the LSQ, and the LSQ
   reports once, to a live entry that waits for it. The harness numbers
-  micro-ops in ``vd`` and instructions in ``tag`` to follow them.
+  micro-ops in ``vd`` and instructions in ``tag`` to follow them. A
+  fault-only-first micro-op that is not the closing ``vset`` entry keeps its
+  instruction's tag open.
+* Rename: micro-ops rename architectural registers 0 to 3 only, and the
+  other 28 of each context keep their reset mapping. Context 1 sends,
+  commits and flushes nothing. The harness stands in for the ROB with a ring
+  of the renamed destinations of each context, asserts
+  ``ctu_issue_rob_full_i`` when the ring and the dispatch stage hold 9, and
+  commits the oldest destination in any cycle. Its commit carries the
+  committed mapping of ``arch_vd`` as ``old_vd``. That equals the ``old_vd`` given at allocation, because the
+  allocation check ties it to the speculative map, every older micro-op has
+  committed by then, and the reorder buffer proof shows that a commit
+  returns its entry unchanged. Commits of micro-ops without a destination
+  and flushes come at any time, also in the cycle of a commit or a
+  dispatch. The configuration is held constant after reset, and every other
+  input is free.
 
 Not proved
 ----------
@@ -200,5 +250,20 @@ Not proved
 * The reorder buffer's data path (flags, scalar results, ``vstart`` and the
   committed vtype) is not modelled, and completion of an entry is not
   proved, only safety.
+* Rename ownership is bounded to depth 11 with one active context. That
+  covers the cycles up to the first shared register that the context takes
+  after its 8 free private ones, with flushes and commits at any time before.
+  The same harness in k-induction (``sph_issue_rename.sby prove``) held
+  every assertion in the base case, but its induction step was still
+  undecided after 15 minutes with bitwuzla (10 destinations in flight, one
+  or two active contexts), so it is not part of ``make formal``. Two active contexts at
+  depth 12 did not finish within the time limit. Exclusive ownership of
+  shared registers between two contexts is therefore checked only in
+  simulation. The bound uses 9 destinations in flight instead of the ROB's
+  32. The source registers of a micro-op (``vs1``, ``vs2``, ``v0``) are
+  read from the same map as ``old_vd`` but are not checked.
+* Progress within a bound for the minimum shares of the store data buffer
+  and of tracker allocation is not proved. The fairness and isolation
+  measurements and the ``iso_min_share_*`` tests cover them in simulation.
 * Fairness between weights and the arbiters' use inside the issue, RS, LSQ
   and cross-lane units are measured in simulation only.
