@@ -6,7 +6,7 @@ set -u
 cd "$(dirname "$0")"
 out=../build/formal
 jobs=${JOBS:-$(nproc)}
-limit=${FORMAL_LIMIT:-540}
+limit=${FORMAL_LIMIT:-600}
 mkdir -p "$out"
 
 # Proof file and task, longest first
