@@ -18,6 +18,8 @@ module sph_lsq_load_tb;
   localparam int MaxInFlight = 6;
   localparam int StaleGrace = 3;
 
+  typedef class uop_c;
+
   // One load instruction and what the testbench expects of it
   class load_c;
     int number;
@@ -48,6 +50,10 @@ module sph_lsq_load_tb;
     int dispatch_after;
     bit aborted;
     int written[];
+    int unsigned accepted_at;
+    bit requested[longint unsigned];
+    bit returned[longint unsigned];
+    uop_c ops[int];
 
     function int size();
       return sew / 8;
@@ -64,6 +70,11 @@ module sph_lsq_load_tb;
     // Lowest element that can be requested past
     function int request_limit();
       return (window_fault < 0) ? vl : window_fault;
+    endfunction
+
+    // Row of an element within its register
+    function int row_of(int elem);
+      return (elem % per_reg()) * size() / RowBytes;
     endfunction
   endclass
 
@@ -268,6 +279,7 @@ module sph_lsq_load_tb;
     int gen;
     int epoch;
     int unsigned due;
+    int unsigned issued;
   } read_t;
 
   read_t reads[NumPorts][$];
@@ -317,9 +329,12 @@ module sph_lsq_load_tb;
       end
       foreach (by_region[key][n]) begin
         load_c insn = by_region[key][n];
-        for (int i = 0; i < insn.request_limit() && !wanted; i++) begin
-          if (insn.active[i] && insn.addr[i] / LineBytes == line / LineBytes) wanted = 1'b1;
+        bit serves = 1'b0;
+        for (int i = 0; i < insn.request_limit() && !serves; i++) begin
+          if (insn.active[i] && insn.addr[i] / LineBytes == line / LineBytes) serves = 1'b1;
         end
+        if (serves) insn.requested[line] = 1'b1;
+        wanted = wanted || serves;
       end
       if (!wanted)
         fail($sformatf("AR line 0x%0h serves no element below the fault of any load there", line));
@@ -343,6 +358,7 @@ module sph_lsq_load_tb;
           rd.gen = (rd.ctx >= 0) ? gen[rd.ctx] : 0;
           rd.epoch = (rd.ctx >= 0) ? int'(epoch[rd.ctx]) : 0;
           rd.due = cycle + $urandom_range(lat_max, lat_min);
+          rd.issued = cycle;
           foreach (reads[p][i]) begin
             if (reads[p][i].id == rd.id)
               fail($sformatf("ARID %0d on port %0d reused while in flight", rd.id, p));
@@ -361,6 +377,7 @@ module sph_lsq_load_tb;
           r_busy[p] = 1'b0;
           foreach (reads[p][i]) begin
             if (reads[p][i].id == int'(r[p].id)) begin
+              mark_returned(reads[p][i].addr + reads[p][i].sent * LineBytes, reads[p][i].issued);
               reads[p][i].sent++;
               if (reads[p][i].ctx >= 0) beats_out[p][reads[p][i].ctx]--;
               if (reads[p][i].sent == reads[p][i].beats) reads[p].delete(i);
@@ -372,6 +389,16 @@ module sph_lsq_load_tb;
       end
     end
   end
+
+  // A returned line counts for every load there that was accepted before its AR
+  function automatic void mark_returned(longint unsigned line, int unsigned issued);
+    longint unsigned key = (line - WinBase) / Region;
+    if (!by_region.exists(key)) return;
+    foreach (by_region[key][n]) begin
+      load_c insn = by_region[key][n];
+      if (insn.accepted_at <= issued) insn.returned[line] = 1'b1;
+    end
+  endfunction
 
   // Trackers in use are at least the beats still on AXI
   function automatic void check_trackers(int p);
@@ -442,7 +469,7 @@ module sph_lsq_load_tb;
     end
   end
 
-  // A bus error may repost rows of its micro-op and the younger ones
+  // Elements past a bus error may be delivered before the error returns
   function automatic bit lenient(uop_c op);
     return op.insn.bus_fault >= 0 && op.u >= op.insn.bus_fault / op.insn.per_reg();
   endfunction
@@ -514,7 +541,7 @@ module sph_lsq_load_tb;
            ));
       return;
     end
-    if (op.post_seen[write.row][g] != 0 && !lenient(op))
+    if (op.post_seen[write.row][g] != 0)
       fail($sformatf(
            "load %0d micro-op %0d row %0d group %0d written after its post",
            op.insn.number,
@@ -542,7 +569,6 @@ module sph_lsq_load_tb;
         masked_writes++;
         continue;
       end
-      op.write_mask[write.row][g][h] = 1'b1;
       if (elem >= op.insn.vl || !op.insn.active[elem]) begin
         fail($sformatf(
              "load %0d element %0d written but not active (micro-op %0d row %0d group %0d half %0d)",
@@ -565,6 +591,7 @@ module sph_lsq_load_tb;
         continue;
       end
       if (elem >= op.insn.fault) continue;
+      op.write_mask[write.row][g][h] = 1'b1;
       op.insn.written[2*elem+offset/4]++;
       if (op.insn.written[2*elem+offset/4] > 1)
         fail($sformatf("load %0d element %0d delivered twice", op.insn.number, elem));
@@ -600,7 +627,7 @@ module sph_lsq_load_tb;
     op.posts++;
     op.post_seen[row_post.row][g]++;
     op.post_mask[row_post.row][g] = row_post.delivered;
-    if (lenient(op)) return;
+    check_post_order(g, op, int'(row_post.row));
     if (op.post_seen[row_post.row][g] > 1)
       fail($sformatf(
            "load %0d micro-op %0d row %0d group %0d posted twice",
@@ -633,6 +660,65 @@ module sph_lsq_load_tb;
            ));
   endfunction
 
+  // A row is posted after the rows below it and the earlier micro-ops, and only once every line
+  // of the micro-op was requested and every line of rows 0 to this one has returned
+  function automatic void check_post_order(int g, uop_c op, int row);
+    load_c insn = op.insn;
+    int epr = insn.per_reg();
+    for (int below = 0; below < row; below++) begin
+      if (op.post_seen[below][g] == 0)
+        fail($sformatf(
+             "load %0d micro-op %0d group %0d posts row %0d before row %0d",
+             insn.number,
+             op.u,
+             g,
+             row,
+             below
+             ));
+    end
+    for (int u = insn.vstart / epr; u < op.u; u++) begin
+      bit complete = insn.ops.exists(u);
+      for (int r = 0; r < RowsPerReg && complete; r++)
+      if (insn.ops[u].post_seen[r][g] == 0) complete = 1'b0;
+      if (!complete)
+        fail($sformatf(
+             "load %0d micro-op %0d group %0d posts row %0d before micro-op %0d is posted",
+             insn.number,
+             op.u,
+             g,
+             row,
+             u
+             ));
+    end
+    for (int e = op.u * epr; e < (op.u + 1) * epr && e < insn.request_limit(); e++) begin
+      longint unsigned line;
+      if (!insn.active[e]) continue;
+      line = insn.addr[e] / LineBytes * LineBytes;
+      if (!insn.requested.exists(line)) begin
+        fail($sformatf(
+             "load %0d micro-op %0d row %0d group %0d posted before element %0d was requested",
+             insn.number,
+             op.u,
+             row,
+             g,
+             e
+             ));
+        break;
+      end
+      if (insn.row_of(e) <= row && !insn.returned.exists(line)) begin
+        fail($sformatf(
+             "load %0d micro-op %0d row %0d group %0d posted before the line of element %0d returned",
+             insn.number,
+             op.u,
+             row,
+             g,
+             e
+             ));
+        break;
+      end
+    end
+  endfunction
+
   // Completion reports
   int reports = 0;
 
@@ -657,7 +743,8 @@ module sph_lsq_load_tb;
     end
   end
 
-  // Build one load: kind 0 random, 1 window fault, 2 bus error, 3 long early load
+  // Build one load: kind 0 random, 1 window fault, 2 bus error, 3 long early load, 4 masked
+  // unit-stride load with every element masked off
   int regions_used[NumCtx];
 
   function automatic load_c make_load(int c, int number, int kind);
@@ -686,6 +773,10 @@ module sph_lsq_load_tb;
       insn.sew = 64;
       insn.lmul = 8;
       insn.masked = 1'b0;
+    end
+    if (kind == 4) begin
+      insn.mode   = MemUnit;
+      insn.masked = 1'b1;
     end
     if (insn.mode inside {MemIdxOrd, MemIdxUnord} && insn.sew == 32 && insn.ieew == 64 &&
         insn.lmul > 4)
@@ -730,7 +821,7 @@ module sph_lsq_load_tb;
         default: insn.addr[i] = insn.base + index;
       endcase
     end
-    if (insn.masked && $urandom_range(9, 0) == 0) begin
+    if (insn.masked && ($urandom_range(9, 0) == 0 || kind == 4)) begin
       foreach (insn.mask_bits[i]) insn.mask_bits[i] = 1'b0;
     end
 
@@ -837,6 +928,7 @@ module sph_lsq_load_tb;
           automatic load_c insn;
           insn = queued[c][offer[c]];
           insn.moq = int'(moq_tail[c]);
+          insn.accepted_at = cycle;
           insn.gen = gen[c];
           insn.epoch = int'(epoch[c]);
           insn.next_uop = insn.vstart / insn.per_reg();
@@ -924,8 +1016,7 @@ module sph_lsq_load_tb;
   function automatic void check_uop(uop_c op);
     load_c insn = op.insn;
     int epr = insn.per_reg();
-    if (lenient(op)) return;
-    for (int j = 0; j < epr; j++) begin
+    for (int j = 0; j < epr && !lenient(op); j++) begin
       int elem = op.u * epr + j;
       int want = (elem < insn.vl && elem < insn.fault && insn.active[elem]) ? 1 : 0;
       for (int half = 0; half < insn.size() / 4; half++) begin
@@ -970,6 +1061,9 @@ module sph_lsq_load_tb;
       load_c insn = pending[c].pop_front();
       if (requeue_younger && insn != trapped) begin
         foreach (insn.written[i]) insn.written[i] = 0;
+        insn.requested.delete();
+        insn.returned.delete();
+        insn.ops.delete();
         again.push_back(insn);
       end else begin
         insn.aborted = 1'b1;
@@ -1097,6 +1191,7 @@ module sph_lsq_load_tb;
       op.vd = preg_free.pop_front();
       op.epoch = int'(epoch[c]);
       insn.next_uop++;
+      insn.ops[op.u] = op;
       rob_next[c] = (rob_next[c] + 1) % RobEntries;
       by_rob[c][op.rob] = op;
       by_preg[op.vd] = op;
@@ -1278,9 +1373,12 @@ module sph_lsq_load_tb;
   endtask
 
   // Random loads of every form on every context
+  bit all_masked_unit = 1'b0;
+
   task automatic run_forms(int per_ctx);
     for (int c = 0; c < NumCtx; c++) begin
-      for (int n = 0; n < per_ctx; n++) queued[c].push_back(make_load(c, c * 1000 + n, 0));
+      for (int n = 0; n < per_ctx; n++)
+      queued[c].push_back(make_load(c, c * 1000 + n, (all_masked_unit && n == 1) ? 4 : 0));
     end
     while (completed + aborted < NumCtx * per_ctx) begin
       repeat (2000) @(posedge clk);
@@ -1436,6 +1534,7 @@ module sph_lsq_load_tb;
       "lsq_load_forms": run_forms(Small ? 16 : 12);
       "lsq_load_masked": begin
         mask_percent = 60;
+        all_masked_unit = 1'b1;
         run_forms(Small ? 12 : 8);
       end
       "lsq_load_faults": run_faults(Small ? 12 : 9);
