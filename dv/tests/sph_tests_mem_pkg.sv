@@ -1843,6 +1843,204 @@ package sph_tests_mem_pkg;
   endclass
 
   // Test names
+  // Chaining events of context 0, recorded by the RS bank probes while armed
+  bit chain_armed = 0;
+  longint unsigned chain_post_first = 0;
+  int chain_posts = 0;
+  longint unsigned chain_fma_first = 0;
+  int chain_fma_uop = 0;
+  int chain_fma_row = 0;
+
+  function automatic void chain_post(int lane_group, sph_pkg::row_post_t post);
+    if (!chain_armed || post.ctx != '0) return;
+    if (chain_posts == 0) chain_post_first = sph_tb_log::cycle;
+    chain_posts++;
+  endfunction
+
+  function automatic void chain_fma_step(int lane_group, sph_pkg::lg_op_t op);
+    if (!chain_armed || op.ctx != '0 || chain_fma_first != 0) return;
+    chain_fma_first = sph_tb_log::cycle;
+    chain_fma_uop   = int'(op.uop_idx);
+    chain_fma_row   = int'(op.row);
+  endfunction
+
+  // A dependent FMA starts on the first lines of a load whose last lines are late
+  class sph_test_chain_first_beats extends sph_mem_test;
+    localparam int EarlyLatency = 40;
+    localparam int LateLatency = 300;
+
+    longint unsigned late_lines[$];
+    longint unsigned late_r_last;
+    longint unsigned early_r_first;
+    string failures = "";
+
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    function longint unsigned source(int lmul);
+      return ctx_base(0) + TableArea + (lmul == 1 ? 0 : 64'h1_0000);
+    endfunction
+
+    virtual function void build();
+      longint unsigned base = ctx_base(0);
+      use_ctx(0, base, base + WinSize);
+      foreach (ports[p]) begin
+        ports[p].lat_min   = EarlyLatency;
+        ports[p].lat_max   = EarlyLatency;
+        ports[p].ready_pct = 100;
+        ports[p].valid_pct = 100;
+      end
+      cores[0].gap_pct = 0;
+      preload_fp(base + OldArea, 64, 2 * vlmax(64, 8));
+      preload_fp(source(1), 64, vlmax(64, 1));
+      preload_fp(source(8), 64, vlmax(64, 8));
+
+      // Operands of the FMA, loaded before the watched load
+      add(0, rvv::vsetvli(5, 10, 64, 8), vlmax(64, 8));
+      add(0, rvv::vle(64, 16, 11), base + OldArea);
+      add(0, rvv::vle(64, 24, 11), base + OldArea + group_bytes(8));
+    endfunction
+
+    // Record R beats of the late lines and the first R beat after arming
+    task watch_r();
+      longint unsigned addr[NumPorts][int];
+      int sent[NumPorts][int];
+      forever begin
+        @(posedge vif.clk);
+        for (int p = 0; p < NumPorts; p++) begin
+          if (vif.vpu_mem_ar_valid[p] && vif.mem_vpu_ar_ready[p]) begin
+            addr[p][int'(vif.vpu_mem_ar[p].id)] = vif.vpu_mem_ar[p].addr;
+            sent[p][int'(vif.vpu_mem_ar[p].id)] = 0;
+          end
+          if (vif.mem_vpu_r_valid[p] && vif.vpu_mem_r_ready[p]) begin
+            int id = int'(vif.mem_vpu_r[p].id);
+            longint unsigned line = addr[p][id] + sent[p][id] * LineBytes;
+            sent[p][id]++;
+            if (chain_armed && early_r_first == 0) early_r_first = sph_tb_log::cycle;
+            foreach (late_lines[i]) if (late_lines[i] == line) late_r_last = sph_tb_log::cycle;
+          end
+        end
+      end
+    endtask
+
+    // Release the late lines a fixed time after the first of them was requested
+    task release_late();
+      longint unsigned requested = 0;
+      while (requested == 0) begin
+        @(posedge vif.clk);
+        foreach (late_lines[i]) begin
+          int port = int'((late_lines[i] / InterleaveBytes) % NumPorts);
+          if (ports[port].held_count(late_lines[i], 0) > 0) requested = sph_tb_log::cycle;
+        end
+      end
+      while (sph_tb_log::cycle < requested + LateLatency - EarlyLatency) @(posedge vif.clk);
+      foreach (late_lines[i]) begin
+        int port = int'((late_lines[i] / InterleaveBytes) % NumPorts);
+        ports[port].cancel_hold(late_lines[i], 0);
+        ports[port].release_line(late_lines[i], 0);
+      end
+      sph_tb_log::info($sformatf("late lines released at cycle %0d", sph_tb_log::cycle));
+    endtask
+
+    // Load v8, chain a vfmacc.vv on it and store the result
+    task run_case(int lmul);
+      longint unsigned src = source(lmul);
+      int late_count = lmul == 1 ? 1 : int'(group_bytes(1) / LineBytes);
+      int index;
+      sph_tb_log::info($sformatf(
+                       "case LMUL %0d: %0d late lines from 0x%0h",
+                       lmul,
+                       late_count,
+                       src + group_bytes(
+                           lmul
+                       ) - late_count * LineBytes
+                       ));
+
+      // Hold the last lines of the load until the late release
+      late_lines.delete();
+      for (int i = 0; i < late_count; i++) begin
+        longint unsigned line = src + group_bytes(lmul) - (late_count - i) * LineBytes;
+        late_lines.push_back(line);
+        ports[int'((line/InterleaveBytes)%NumPorts)].hold_line(line, 0);
+      end
+
+      // Arm the probes, then issue the load, the FMA and the store
+      chain_posts = 0;
+      chain_post_first = 0;
+      chain_fma_first = 0;
+      late_r_last = 0;
+      early_r_first = 0;
+      chain_armed = 1;
+      fork
+        release_late();
+      join_none
+      add(0, rvv::vsetvli(5, 10, 64, lmul), vlmax(64, lmul));
+      add(0, rvv::vle(64, 8, 11), src);
+      add(0, rvv::vfmacc_vv(24, 8, 16), 0, 0, 0, 0);
+      index = cores[0].prog.size();
+      add(0, rvv::vse(64, 24, 11), take_out(0, group_bytes(lmul)));
+      while (!cores[0].resp_cycle.exists(index)) @(posedge vif.clk);
+      chain_armed = 0;
+
+      // Compare the first post and the first FMA row step with the last late R beat
+      sph_tb_log::info($sformatf(
+                       "case LMUL %0d: first R beat at %0d, first load post at %0d, first FMA row step at %0d (micro-op %0d row %0d), last late R beat at %0d",
+                       lmul,
+                       early_r_first,
+                       chain_post_first,
+                       chain_fma_first,
+                       chain_fma_uop,
+                       chain_fma_row,
+                       late_r_last
+                       ));
+      if (late_r_last == 0 || chain_post_first == 0 || chain_fma_first == 0) begin
+        failures = {failures, $sformatf(" LMUL %0d: an event was not seen;", lmul)};
+      end else begin
+        if (chain_post_first >= late_r_last)
+          failures = {
+            failures,
+            $sformatf(
+                " LMUL %0d: first load post %0d cycles after the last late R beat;",
+                lmul,
+                chain_post_first - late_r_last
+            )
+          };
+        if (chain_fma_first >= late_r_last)
+          failures = {
+            failures,
+            $sformatf(
+                " LMUL %0d: first FMA row step %0d cycles after the last late R beat;",
+                lmul,
+                chain_fma_first - late_r_last
+            )
+          };
+        else
+          sph_tb_log::info($sformatf(
+                           "case LMUL %0d: the FMA started %0d cycles before the last late R beat",
+                           lmul,
+                           late_r_last - chain_fma_first
+                           ));
+      end
+    endtask
+
+    virtual task body();
+      fork
+        watch_r();
+      join_none
+      start_cores();
+      wait_cores();
+      run_case(1);
+      run_case(8);
+      add_dump(0, ctx_base(0) + WinSize - dump_bytes());
+      wait_cores();
+    endtask
+
+    virtual task final_checks();
+      if (failures != "") sph_tb_log::fail({"chaining on the first lines:", failures});
+    endtask
+  endclass
+
   function automatic sph_tb_test sph_tests_create(string name, virtual sph_tb_if vif);
     sph_test_indexed_forms indexed_forms;
     sph_test_strided_store strided_store;
@@ -1867,6 +2065,7 @@ package sph_tests_mem_pkg;
     sph_test_whole_store_fault whole_store_fault;
     sph_test_fof_window_add fof_window_add;
     sph_test_fof_two_ctx fof_two_ctx;
+    sph_test_chain_first_beats chain_first_beats;
     case (name)
       "mem_gather_forms": begin
         indexed_forms = new(name, vif, 0);
@@ -1963,6 +2162,10 @@ package sph_tests_mem_pkg;
       "mem_fof_two_ctx": begin
         fof_two_ctx = new(name, vif);
         return fof_two_ctx;
+      end
+      "chain_first_beats": begin
+        chain_first_beats = new(name, vif);
+        return chain_first_beats;
       end
       default: return null;
     endcase
