@@ -217,3 +217,22 @@ bind sph_lsq_rdport sph_iso_tracker_probe u_iso_tracker_probe (
     .req_i (ar_req),
     .wait_i(ar_wait)
 );
+
+module sph_iso_xlu_probe
+  import sph_pkg::*;
+(
+    input logic              clk_i,
+    input logic [NumCtx-1:0] stale_i
+);
+
+  // Count cycles with flushed work held in the cross-lane unit
+  always @(posedge clk_i) begin
+    for (int c = 0; c < NumCtx; c++) if (stale_i[c]) sph_tests_iso_pkg::probe_xlu_stale(c);
+  end
+
+endmodule
+
+bind sph_xlu sph_iso_xlu_probe u_iso_xlu_probe (
+    .clk_i  (clk_i),
+    .stale_i(xlu_ctu_stale_o)
+);

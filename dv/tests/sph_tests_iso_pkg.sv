@@ -90,6 +90,13 @@ package sph_tests_iso_pkg;
     if (probe_counting) probe_drain_state[ctx][state]++;
   endfunction
 
+  // Cycles in which the cross-lane unit reports work of a flushed epoch, counted always
+  longint unsigned xlu_stale_cycles[NumCtx];
+
+  function automatic void probe_xlu_stale(int ctx);
+    xlu_stale_cycles[ctx]++;
+  endfunction
+
   function automatic void probe_clear();
     foreach (probe_drain_state[c, k]) probe_drain_state[c][k] = 0;
     foreach (probe_count[c, k]) probe_count[c][k] = 0;
@@ -808,6 +815,13 @@ package sph_tests_iso_pkg;
     longint unsigned loaded[4][$];
     longint unsigned bound[4];
 
+    // Rounds of the masked add against the worst case of the other contexts' cross-lane credit
+    int forced_rounds = 0;
+    int victim_gathers = 5;
+    int other_gathers = 3;
+    localparam longint unsigned IndexArea = 64'h3000;
+    longint unsigned forced[$];
+
     function new(string name, virtual sph_tb_if vif, kernel_e aggressor);
       super.new(name, vif);
       foreach (kernel[c]) kernel[c] = aggressor;
@@ -815,6 +829,7 @@ package sph_tests_iso_pkg;
       // Masked work takes its mask through the cross-lane unit
       if (aggressor == KernelRegGather) begin
         kinds = 4;
+        forced_rounds = 6;
         xlu_extended_legal = 1;
       end
     endfunction
@@ -829,6 +844,12 @@ package sph_tests_iso_pkg;
       add(0, rvv::vsetvli(5, 10, 64, 1), vlmax(64, 1));
       add(0, rvv::vle(64, 2, 11), base + group_bytes(1));
       if (kinds > 3) add(0, rvv::vle(64, 0, 11), base + 2 * group_bytes(1));
+      if (forced_rounds > 0) begin
+        for (longint unsigned i = 0; i < vlmax(64, 1); i++)
+        preload_elem(base + IndexArea + i * 8, 64, longint'($urandom_range(int'(vlmax(64, 1)) - 1, 0
+                     )));
+        add(0, rvv::vle(64, 6, 11), base + IndexArea);
+      end
       for (int c = 1; c < NumCtx; c++) add_prologue(c);
     endfunction
 
@@ -879,6 +900,97 @@ package sph_tests_iso_pkg;
       end
     endtask
 
+    // Hold a line's next read and return the port that will serve it
+    function int hold_read(longint unsigned line);
+      int port = int'((line / InterleaveBytes) % NumPorts);
+      ports[port].hold_line(line, 0);
+      return port;
+    endfunction
+
+    task wait_held(longint unsigned line);
+      int port = int'((line / InterleaveBytes) % NumPorts);
+      while (ports[port].held_count(line, 0) == 0) @(posedge vif.clk);
+    endtask
+
+    // The other contexts fill their cross-lane credit while the victim drains its own with
+    // gathers. Their gathers and the victim's masked add then wait on held lines, which are
+    // released together, so the victim asks for its mask read beside full credits.
+    task forced_round(int number);
+      longint unsigned base = ctx_base(0);
+      longint unsigned mask_line = base + 2 * group_bytes(1);
+      longint unsigned started;
+      longint unsigned released;
+      longint unsigned latency;
+      int index;
+      int last_gather;
+
+      // Let the other contexts go idle
+      for (int c = 1; c < NumCtx; c++) feeding[c] = 0;
+      for (int c = 1; c < NumCtx; c++) while (!cores[c].done()) @(posedge vif.clk);
+
+      // Block their gathers on the first line of their index group
+      for (int c = 1; c < NumCtx; c++) begin
+        longint unsigned line = ctx_base(c) + IdxOffset;
+        void'(hold_read(line));
+        add(c, rvv::vle(64, 24, 11), line);
+        for (int k = 0; k < other_gathers; k++) add(c, rvv::vrgather_vv(8, 16, 24));
+      end
+
+      // Spend the victim's credit, then load the mask from a held line and queue the masked add
+      started = sph_tb_log::cycle;
+      for (int k = 0; k < victim_gathers; k++) add(0, rvv::vrgather_vv(5, 2, 6));
+      last_gather = cores[0].prog.size() - 1;
+      void'(hold_read(mask_line));
+      add(0, rvv::vle(64, 0, 11), mask_line);
+      index = cores[0].prog.size();
+      add(0, rvv::vadd_vv(4, 1, 2, 1'b0));
+
+      // Release the others first, and the victim's mask a few cycles later
+      for (int c = 1; c < NumCtx; c++) wait_held(ctx_base(c) + IdxOffset);
+      wait_held(mask_line);
+      while (!cores[0].resp_cycle.exists(last_gather)) @(posedge vif.clk);
+      wait_cycles(20);
+      for (int c = 1; c < NumCtx; c++) begin
+        longint unsigned line = ctx_base(c) + IdxOffset;
+        ports[int'((line/InterleaveBytes)%NumPorts)].release_line(line, 0);
+      end
+      wait_cycles(4);
+      ports[int'((mask_line/InterleaveBytes)%NumPorts)].release_line(mask_line, 0);
+      released = sph_tb_log::cycle;
+
+      // Time the masked add from the release of its mask
+      while (!cores[0].resp_cycle.exists(
+          index
+      )) begin
+        @(posedge vif.clk);
+        if (sph_tb_log::cycle - released > bound[3] + 2 * mem_latency) break;
+      end
+      if (!cores[0].resp_cycle.exists(index)) begin
+        sph_tb_log::fail($sformatf(
+                         "forced round %0d: masked vadd.vv still open %0d cycles after its mask was released",
+                         number,
+                         sph_tb_log::cycle - released
+                         ));
+        return;
+      end
+      latency = cores[0].resp_cycle[index] - released + 1;
+      forced.push_back(latency);
+      sph_tb_log::info($sformatf(
+                       "forced round %0d: victim gathers took %0d cycles, masked vadd.vv done %0d cycles after its mask was released",
+                       number,
+                       cores[0].resp_cycle[last_gather] - started,
+                       latency
+                       ));
+      if (latency > bound[3])
+        sph_tb_log::fail($sformatf(
+                         "forced round %0d: masked vadd.vv took %0d cycles, above the stated bound %0d",
+                         number,
+                         latency,
+                         bound[3]
+                         ));
+      for (int c = 1; c < NumCtx; c++) while (!cores[c].done()) @(posedge vif.clk);
+    endtask
+
     virtual task body();
       int weight_sum = 0;
       fork
@@ -904,6 +1016,19 @@ package sph_tests_iso_pkg;
       for (int c = 1; c < NumCtx; c++) start_feeding(c);
       wait_cycles(warm_cycles);
       for (int i = 0; i < loaded_rounds; i++) round(unloaded_rounds + i, 1);
+      for (int i = 0; i < forced_rounds; i++) forced_round(i);
+      if (forced_rounds > 0)
+        sph_tb_log::info($sformatf(
+                         "masked vadd.vv beside %0d contexts holding full cross-lane credit: worst %0d, median %0d, bound %0d",
+                         NumCtx - 1,
+                         percentile(
+                             forced, 1.0
+                         ),
+                         percentile(
+                             forced, 0.5
+                         ),
+                         bound[3]
+                         ));
       for (int k = 0; k < kinds; k++)
         sph_tb_log::info($sformatf(
                          "%s: alone %0d cycles, beside %0d contexts of %s worst %0d, bound %0d",
@@ -1084,6 +1209,142 @@ package sph_tests_iso_pkg;
         sph_tb_log::fail($sformatf("%0d flushes, expected %0d", trap_indices.size(), rounds));
       if (NumCtx > 1 && beside == 0)
         sph_tb_log::fail("no flush happened while another context had an FMA in flight");
+      super.final_checks();
+    endtask
+  endclass
+
+  // FP reductions of a flushed context leave no flags on another context's reduction
+  class sph_test_iso_flush_xlu_flags extends sph_test_iso_base;
+    localparam bit [5:0] Osum = 6'b000011;
+    localparam bit [5:0] Usum = 6'b000001;
+    localparam longint unsigned HeldArea = 64'h3_0000;
+    localparam int HoldCycles = 150;
+    int rounds = 6;
+    int sums = 30;
+    int trap_indices[$];
+    int sum_indices[$];
+    longint unsigned held_lines[$];
+
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+      xlu_extended_legal = 1;
+    endfunction
+
+    // FP64 values whose sum overflows, or small integers that add exactly
+    function void preload_sum_operands(int ctx, bit overflow);
+      longint unsigned base = ctx_base(ctx);
+      for (longint unsigned i = 0; i < vlmax(64, 1); i++) begin
+        longint unsigned value = overflow ? {12'h7FE, 20'($urandom()), $urandom()} :
+            64'h4000_0000_0000_0000 + (longint'($urandom_range(
+            7, 0
+        )) << 49);
+        preload_elem(base + SrcOffset + i * 8, 64, value);
+      end
+      preload_elem(base + SrcOffset + group_bytes(1), 64, 64'h3FF0_0000_0000_0000);
+      preload_fp(base + HeldArea, 64, 64'h1000 / 8);
+    endfunction
+
+    function void add_operands(int ctx);
+      longint unsigned base = ctx_base(ctx);
+      use_ctx(ctx, base, base + WinSize);
+      add(ctx, rvv::vsetvli(5, 10, 64, 1), vlmax(64, 1));
+      add(ctx, rvv::vle(64, 16, 11), base + SrcOffset);
+      add(ctx, rvv::vle(64, 3, 11), base + SrcOffset + group_bytes(1));
+    endfunction
+
+    virtual function void build();
+      longint unsigned base0 = ctx_base(0);
+      watchdog.limit = 400000;
+      fixed_memory(60);
+      preload_sum_operands(0, 1);
+      add_operands(0);
+      if (NumCtx > 1) begin
+        preload_sum_operands(1, 0);
+        add_operands(1);
+      end
+
+      // A held load keeps an illegal instruction from trapping while two sums run behind it
+      cores[0].min_shadow = 2;
+      cores[0].max_shadow = 2;
+      for (int r = 0; r < rounds; r++) begin
+        longint unsigned line = base0 + HeldArea + longint'(r) * 64'h200;
+        held_lines.push_back(line);
+        ports[int'((line/InterleaveBytes)%NumPorts)].hold_line(line, 0);
+        add(0, rvv::vle(64, 8, 11), line);
+        add(0, rvv::vwaddu_vv(4, 8, 16));
+        add(0, rvv::vfred_vs(Osum, 1, 16, 3), 0, 0, 0, r % 5);
+        add(0, rvv::vfred_vs(Usum, 2, 16, 3), 0, 0, 0, (r + 1) % 5);
+      end
+      add_dump(0, base0 + WinSize - dump_bytes());
+
+      // The other context sums exactly all along
+      if (NumCtx > 1) begin
+        for (int n = 0; n < sums; n++) begin
+          sum_indices.push_back(cores[1].prog.size());
+          add(1, rvv::vfred_vs(n % 2 ? Usum : Osum, 1, 16, 3), 0, 0, 0, n % 5);
+        end
+        add_dump(1, ctx_base(1) + WinSize - dump_bytes());
+      end
+    endfunction
+
+    virtual task on_trap(int ctx, int index, sph_ref_result_t res, inout int resume);
+      if (ctx != 0 || res.cause != CauseIllegal)
+        sph_tb_log::fail(
+            $sformatf("context %0d: unexpected trap of #%0d with cause %0d", ctx, index, res.cause
+            ));
+      trap_indices.push_back(index);
+      resume = index + 1;
+    endtask
+
+    // Answer each held load a fixed time after its request
+    task release_held();
+      foreach (held_lines[i]) begin
+        int port = int'((held_lines[i] / InterleaveBytes) % NumPorts);
+        while (ports[port].held_count(held_lines[i], 0) == 0) @(posedge vif.clk);
+        wait_cycles(HoldCycles);
+        ports[port].release_line(held_lines[i], 0);
+        sph_tb_log::info($sformatf("held load %0d of context 0 released", i));
+      end
+    endtask
+
+    virtual task body();
+      foreach (xlu_stale_cycles[c]) xlu_stale_cycles[c] = 0;
+      fork
+        release_held();
+      join_none
+      start_cores();
+      wait_cores();
+    endtask
+
+    // Every flush must meet another context's sum in flight and stale work in the unit
+    virtual task final_checks();
+      int beside = 0;
+      foreach (trap_indices[t]) begin
+        longint unsigned at = cores[0].resp_cycle[trap_indices[t]];
+        foreach (sum_indices[i]) begin
+          int index = sum_indices[i];
+          if (NumCtx > 1 && cores[1].accept_cycle.exists(
+                  index
+              ) && cores[1].accept_cycle[index] <= at && cores[1].resp_cycle[index] > at) begin
+            beside++;
+            break;
+          end
+        end
+      end
+      sph_tb_log::info($sformatf(
+                       "%0d flushes of context 0, %0d beside a sum of context 1, %0d cycles of stale cross-lane work",
+                       trap_indices.size(),
+                       beside,
+                       xlu_stale_cycles[0]
+                       ));
+      if (trap_indices.size() != rounds)
+        sph_tb_log::fail($sformatf("%0d flushes, expected %0d", trap_indices.size(), rounds));
+      if (NumCtx > 1 && beside != rounds)
+        sph_tb_log::fail($sformatf("only %0d of %0d flushes met a sum of context 1", beside, rounds
+                         ));
+      if (xlu_stale_cycles[0] == 0)
+        sph_tb_log::fail(
+            "the cross-lane unit held no flushed work, so no flushed add was in flight");
       super.final_checks();
     endtask
   endclass
@@ -1377,6 +1638,7 @@ package sph_tests_iso_pkg;
     sph_test_iso_flush_chain flush_chain;
     sph_test_iso_flush_drain flush_drain;
     sph_test_iso_reset_load reset_load;
+    sph_test_iso_flush_xlu_flags flush_xlu_flags;
     case (name)
       "perf_throughput": begin
         throughput = new(name, vif);
@@ -1421,6 +1683,10 @@ package sph_tests_iso_pkg;
       "iso_flush_early_reads": begin
         flush_drain = new(name, vif);
         return flush_drain;
+      end
+      "iso_flush_xlu_flags": begin
+        flush_xlu_flags = new(name, vif);
+        return flush_xlu_flags;
       end
       "iso_reset_under_load": begin
         reset_load = new(name, vif);
