@@ -249,6 +249,24 @@ the scatter tests also watch every write burst on the AXI write channel.
        ready held high
    * - ``mem_random``
      - Random streams over every load and store form on every context
+   * - ``chain_first_beats``
+     - A ``vle64.v`` into v8 with a dependent ``vfmacc.vv`` reading v8,
+       first at LMUL 1 with the read burst that holds the load's last line
+       answered 300 cycles after its request and every other burst after 40,
+       then at LMUL 8 with the bursts of the last micro-op held the same
+       way. Probes
+       on each RS bank's ``lsq_rs_post`` and ``rs_lg_op`` must see the
+       load's first post and the FMA's first row step before the last R
+       beat of the held lines, and the stored result must match the
+       reference model
+
+``chain_first_beats`` fails at LMUL 1 and is listed as a known issue, because
+the queue posts the rows of a load micro-op only after every line of the
+micro-op has returned. On the large build in the simulator the first post
+comes 6 cycles after the last R beat of the held burst, and the FMA's first
+row step 11 cycles after it. At LMUL 8 the FMA starts 270 cycles before the
+held burst returns, because the earlier micro-ops are posted on their own
+lines. The stored results match the reference model in both cases.
 
 Cross-lane tests
 ----------------
@@ -458,8 +476,14 @@ of each word's address, which changes under a flushed context in
   position, once, and never for an inactive element or one at or past a
   window fault.
 * Each micro-op gets one post per row and lane group, after the row's last
-  write, and the post's halves are exactly those written and those the
-  load must deliver.
+  write, and the post's halves are exactly those written below the load's
+  first fault and those the load must deliver. A bus error does not allow a
+  second post.
+* In each lane group, row ``r`` of a micro-op is posted only after its rows
+  below ``r`` and every row of the load's earlier micro-ops, once every line
+  holding an active element of the micro-op has been requested, and once
+  every line holding an active element of its rows 0 to ``r`` has
+  returned.
 * A reported fault names the load's first faulting element and its cause.
 
 .. list-table::
@@ -475,8 +499,10 @@ of each word's address, which changes under a flushed context in
        and 64, LMUL 1 to 4, with random vl and vstart, unmasked.
      - The checks above, and every load completes.
    * - ``lsq_load_masked``
-     - The same with 60% of the loads masked, a tenth of those all-masked.
-     - The same.
+     - The same with 60% of the loads masked, a tenth of those all-masked,
+       and the second load of every context a masked unit-stride load with
+       every element masked off.
+     - The same, so the all-masked loads make no AR.
    * - ``lsq_load_faults``
      - 9 loads per context (12 on the small build). A third fault on the
        window or alignment at a random element past the first third of vl
@@ -503,14 +529,21 @@ of each word's address, which changes under a flushed context in
        lane group, and the loads return the new memory.
 
 Both testbenches pass on both builds in Verilator and in the simulator,
-except ``lsq_load_masked`` in the simulator, which is listed as a known
-issue. The queue reads lines of a masked unit-stride load (load 1 of
-context 0, seed 1) that serve no active element below its fault, and the
-testbench flags every such read. The guides do not say whether lines of
-masked-off elements may be read. A write of a unit-stride or strided line
-may enable the halves of masked-off elements, which the guide allows
-because they stay outside the delivered set, so the testbench counts those
-halves without failing. ``lsq_load_stale`` passes since the read ports drop
+except ``lsq_load_masked``, which is listed as a known issue. The queue
+reads the lines of masked unit-stride loads whose elements are all masked
+off, against the load path guide, which says that masked-off elements take
+no line. Context 1's all-masked ``vle64.v`` of 6 elements at
+``0x1_0010_028028`` (seed 1 in the simulator) is dispatched at cycle 2,250
+and gets its mask bits at 2,650, and the queue still reads its two lines at
+7,650. Context 0's all-masked load of the same run reads all its lines
+before its micro-ops are dispatched, although a masked load never issues
+early. Before the second load of each context was made all-masked, the test
+failed only in the simulator, because the two simulators draw different
+random streams from the same seed and only the simulator's seed 1 drew an
+all-masked unit-stride load. A write of a unit-stride or strided line may
+enable the halves of masked-off elements, which the guide allows because
+they stay outside the delivered set, so the testbench counts those halves
+without failing. ``lsq_load_stale`` passes since the read ports drop
 the writes of a flushed line from the flush cycle on.
 
 Every trap of ``lsq_load_faults`` comes at the expected element with the
@@ -555,7 +588,16 @@ every response, register and memory byte.
        through the cross-lane unit. The masked add's latency must not exceed
        the commit bound of the interface guide (section "Progress within the
        minimums") with its cross-lane term, worked out from the weights and
-       burst credits that the test configures.
+       burst credits that the test configures. Six more rounds then force
+       the worst case of that term. The other contexts go idle with their
+       gathers waiting on a held index line, while context 0 runs five
+       ``vrgather.vv`` alone, so that their cross-lane credits fill to the
+       burst credit and its own runs out. Its mask is then loaded from a
+       held line and the masked add queued behind it. The other contexts'
+       lines are released first and context 0's four cycles later, so its
+       mask read waits beside three contexts with full credit and read work
+       in every cycle they can offer one. The add's latency from the
+       release of its mask must not exceed the same bound.
    * - ``iso_reg_owner``
      - Every context loads its own data into all 32 registers and then keeps
        many LMUL 8 destinations renamed at once, while the shared-register
@@ -571,6 +613,15 @@ every response, register and memory byte.
        instruction and by a window fault partway through a load. The test
        fails unless some flush lands while another context has an FMA
        accepted and not yet committed.
+   * - ``iso_flush_xlu_flags``
+     - Context 0 runs six rounds of a load held on AXI for 150 cycles, an
+       illegal instruction behind it, and a ``vfredosum.vs`` and a
+       ``vfredusum.vs`` at LMUL 1 whose sums overflow, decoded before the
+       trap. Context 1 meanwhile runs 30 such sums of small values, which
+       are exact. Every response must carry the flags of the reference
+       model, every flush must land while a sum of context 1 is accepted
+       and not yet answered, and the cross-lane unit must raise context 0's
+       stale output, which shows that flushed adds were in flight.
    * - ``iso_flush_early_reads``
      - A committed vse64 whose write bursts wait for B, early loads held on
        AR, and an illegal instruction that then traps, so the flush meets
@@ -592,6 +643,14 @@ That is the latency the instruction would have if every arbitrated step gave
 it only its weighted share, plus one round trip queued behind the other
 contexts. The masked add of ``iso_min_share_xlu`` is checked against the
 stated bound itself.
+
+On the large build in the simulator (seed 1), the forced rounds of
+``iso_min_share_xlu`` give the masked add 247 cycles in the first round and
+31 to 46 cycles in the five after it, against the stated 454. The first
+round is the only one that comes near the worst case, so the test does not
+yet show that every forced round reaches it. ``iso_flush_xlu_flags`` passes
+with all six flushes beside a sum of context 1, and the cross-lane unit
+holds flushed work in 5 cycles over the six flushes.
 
 Planned tests
 -------------

@@ -1876,6 +1876,7 @@ package sph_tests_mem_pkg;
 
     function new(string name, virtual sph_tb_if vif);
       super.new(name, vif);
+      arith_extended_legal = 1;
     endfunction
 
     function longint unsigned source(int lmul);
@@ -1934,7 +1935,7 @@ package sph_tests_mem_pkg;
           if (ports[port].held_count(late_lines[i], 0) > 0) requested = sph_tb_log::cycle;
         end
       end
-      while (sph_tb_log::cycle < requested + LateLatency - EarlyLatency) @(posedge vif.clk);
+      while (sph_tb_log::cycle < requested + LateLatency) @(posedge vif.clk);
       foreach (late_lines[i]) begin
         int port = int'((late_lines[i] / InterleaveBytes) % NumPorts);
         ports[port].cancel_hold(late_lines[i], 0);
