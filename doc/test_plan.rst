@@ -532,10 +532,10 @@ Both testbenches pass on both builds in Verilator and in the simulator,
 except ``lsq_load_masked``, which is listed as a known issue. The queue
 reads the lines of masked unit-stride loads whose elements are all masked
 off, against the load path guide, which says that masked-off elements take
-no line. Context 1's all-masked ``vle64.v`` of 6 elements at
-``0x1_0010_028028`` (seed 1 in the simulator) is dispatched at cycle 2,250
-and gets its mask bits at 2,650, and the queue still reads its two lines at
-7,650. Context 0's all-masked load of the same run reads all its lines
+no line. In the large build's seed 1 in the simulator, context 1's
+all-masked ``vle64.v`` of 6 elements at ``0x1_0010_028028`` is dispatched at
+cycle 2,250 and gets its mask bits at 2,650, and the queue still reads its
+two lines at 7,650. Context 0's all-masked load of the same run reads all its lines
 before its micro-ops are dispatched, although a masked load never issues
 early. Before the second load of each context was made all-masked, the test
 failed only in the simulator, because the two simulators draw different
