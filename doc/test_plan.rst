@@ -264,9 +264,13 @@ the scatter tests also watch every write burst on the AXI write channel.
 the queue posts the rows of a load micro-op only after every line of the
 micro-op has returned. On the large build in the simulator the first post
 comes 6 cycles after the last R beat of the held burst, and the FMA's first
-row step 11 cycles after it. At LMUL 8 the FMA starts 270 cycles before the
+row step 11 cycles after it. At LMUL 8 the FMA starts 277 cycles before the
 held burst returns, because the earlier micro-ops are posted on their own
-lines. The stored results match the reference model in both cases.
+lines. The small build gives 7 and 12 cycles after, and 265 before. The
+stored results match the reference model in both cases. The load starts one
+line before a 256-byte boundary less its own size, so that its last line
+opens a chunk of its own and no read burst holds it together with the first
+line.
 
 Cross-lane tests
 ----------------

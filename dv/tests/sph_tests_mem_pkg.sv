@@ -1879,8 +1879,13 @@ package sph_tests_mem_pkg;
       arith_extended_legal = 1;
     endfunction
 
+    // Start the last line of each load on a chunk of its own, so that no burst holds it with the
+    // load's first line
     function longint unsigned source(int lmul);
-      return ctx_base(0) + TableArea + (lmul == 1 ? 0 : 64'h1_0000);
+      longint unsigned skew = (InterleaveBytes - group_bytes(
+          lmul
+      ) % InterleaveBytes + LineBytes) % InterleaveBytes;
+      return ctx_base(0) + TableArea + (lmul == 1 ? 0 : 64'h1_0000) + skew;
     endfunction
 
     virtual function void build();
