@@ -267,10 +267,9 @@ comes 6 cycles after the last R beat of the held burst, and the FMA's first
 row step 11 cycles after it. At LMUL 8 the FMA starts 277 cycles before the
 held burst returns, because the earlier micro-ops are posted on their own
 lines. The small build gives 7 and 12 cycles after, and 265 before. The
-stored results match the reference model in both cases. The load starts one
-line before a 256-byte boundary less its own size, so that its last line
-opens a chunk of its own and no read burst holds it together with the first
-line.
+stored results match the reference model in both cases. The load's address
+is chosen so that its last line starts a 256-byte chunk, which keeps that
+line out of the read burst of the first line.
 
 Cross-lane tests
 ----------------
