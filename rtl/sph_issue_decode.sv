@@ -769,20 +769,14 @@ module sph_issue_decode
 
   // Mask loads and stores and whole-register stores, the only EEW 8 accesses
   logic mem_eew8;
-  logic mask_unaligned;
   logic mask_hit;
   logic mask_legal;
   logic whole_store;
   logic whole_store_legal;
   vl_t  mask_bytes;
-  vl_t  mask_words;
   assign mem_eew8 = (funct3 == 3'b000);
-  assign mask_unaligned = (issue_i.rs1[1:0] != '0);
   assign mask_hit = (mem_load || mem_store) && (insn[31:26] == '0) && (field_vs2 == 5'b01011);
-
-  // A mask load from an address that is not word aligned stays illegal, because the load
-  // return path places whole words and does not shift bytes.
-  assign mask_legal = mask_hit && mem_eew8 && vm && !vill_i && !(mem_load && mask_unaligned);
+  assign mask_legal = mask_hit && mem_eew8 && vm && !vill_i;
 
   assign whole_store = mem_store && (insn[28:26] == 3'b000) && (field_vs2 == 5'b01000);
   assign whole_store_legal = whole_store && mem_eew8 && vm && whole_ok && aligned(
@@ -790,7 +784,6 @@ module sph_issue_decode
   );
 
   assign mask_bytes = (vl_i + vl_t'(7)) >> 3;
-  assign mask_words = (mask_bytes + vl_t'(3)) >> 2;
 
   // Fault-only-first loads are unit-stride loads with lumop 10000
   logic mem_fof;
@@ -1122,14 +1115,9 @@ module sph_issue_decode
       desc_o.early = mem_load && !mem_indexed && vm;
 
       // Keep the byte vstart of a mask access or whole-register store in the stride
-      // A mask load runs on words, so the load path sees its bytes rounded out to words.
       if (mask_legal || whole_store_legal) begin
         desc_o.mode   = mask_legal ? MemMask : MemWhole;
         desc_o.stride = XlenW'(vstart_i);
-      end
-      if (mask_legal && mem_load) begin
-        desc_o.vl = mask_words;
-        desc_o.vstart = vstart_i >> 2;
       end
       desc_o.fof = mem_fof;
     end

@@ -81,6 +81,15 @@ module sph_lane_group
     return merged;
   endfunction
 
+  function automatic lg_row_data_t merge_bytes(lg_halves_t select, lg_bytes_t keep,
+                                               lg_row_data_t fresh, lg_row_data_t old);
+    lg_row_data_t merged;
+    for (int b = 0; b < LgRowW / 8; b++) begin
+      merged[b*8+:8] = (select[b/4] && !keep[b]) ? fresh[b*8+:8] : old[b*8+:8];
+    end
+    return merged;
+  endfunction
+
   // Register file ports
   logic [NumBanks-1:0] vrf_rd_en;
   bank_addr_t [NumBanks-1:0] vrf_rd_addr;
@@ -517,7 +526,7 @@ module sph_lane_group
     assign e1_lanes[l] = e1_q.wr.half_en[2*l] || e1_q.wr.half_en[2*l+1];
   end
 
-  assign e0_partial = e0_q.wr.half_en != lanes_to_halves(e0_lanes);
+  assign e0_partial = (e0_q.wr.half_en != lanes_to_halves(e0_lanes)) || (e0_q.wr.keep_bytes != '0);
 
   // Whole words write at once, half words read first and write next cycle.
   // The read claims next cycle's write port of the bank, so it waits while
@@ -573,10 +582,12 @@ module sph_lane_group
     end
   end
 
-  // Merge the old word under the enabled halves
+  // Merge the old word under the enabled bytes
   lg_row_data_t e1_data;
 
-  assign e1_data = merge_halves(e1_q.wr.half_en, e1_q.wr.data, vrf_rd_data[e1_bank]);
+  assign e1_data = merge_bytes(
+      e1_q.wr.half_en, e1_q.wr.keep_bytes, e1_q.wr.data, vrf_rd_data[e1_bank]
+  );
 
   // Cross-lane reads
 

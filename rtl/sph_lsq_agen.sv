@@ -117,7 +117,7 @@ module sph_lsq_agen
 
   // Walk strided stores for their window check alone, before they commit
   assign is_walked = is_load || (desc.store && (desc.mode == MemStrided));
-  assign shift = desc.eew64 ? 3 : 2;
+  assign shift = (desc.mode == MemMask) ? 0 : (desc.eew64 ? 3 : 2);
   assign elem_log = RegLog - shift;
   assign body_hi = (ent_wf_i[idx] < desc.vl) ? ent_wf_i[idx] : desc.vl;
 

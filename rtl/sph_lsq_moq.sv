@@ -173,13 +173,13 @@ module sph_lsq_moq
     return mode inside {MemUnit, MemWhole, MemMask};
   endfunction
 
-  // A mask store counts bytes, a mask load and a whole-register store count words
-  function automatic int unit_log(input mem_mode_e mode, input logic store, input logic eew64);
-    return (store && (mode == MemMask)) ? 0 : (eew64 ? 3 : 2);
+  // Mask loads and stores count bytes, a whole-register store counts words
+  function automatic int unit_log(input mem_mode_e mode, input logic eew64);
+    return (mode == MemMask) ? 0 : (eew64 ? 3 : 2);
   endfunction
 
-  function automatic logic word_run(input mem_mode_e mode, input logic store);
-    return (mode == MemWhole) || ((mode == MemMask) && !store);
+  function automatic logic word_run(input mem_mode_e mode);
+    return mode == MemWhole;
   endfunction
 
   // Indexed accesses size their data by SEW, every other access by EEW
@@ -267,7 +267,7 @@ module sph_lsq_moq
   always_comb begin
     int shift;
     logic [VlW:0] vl_up;
-    shift = unit_log(b_desc.mode, b_desc.store, b_desc.eew64);
+    shift = unit_log(b_desc.mode, b_desc.eew64);
     b_lo = b_desc.base + (addr_t'(b_desc.vstart) << shift);
     b_hi = b_desc.base + (addr_t'(b_desc.vl) << shift);
     b_room = {1'b0, cfg_i.win_bound} - {1'b0, b_desc.base};
@@ -291,7 +291,7 @@ module sph_lsq_moq
   always_comb begin
     int shift;
     logic [AddrW:0] limit;
-    shift = unit_log(c_desc.mode, c_desc.store, c_desc.eew64);
+    shift = unit_log(c_desc.mode, c_desc.eew64);
     c_mis = c_desc.eew64 ? (c_desc.base[2:0] != '0) : (c_desc.base[1:0] != '0);
     limit = c_room_q[AddrW] ? '0 : (c_room_q >> shift);
     c_wf  = c_desc.vl;
@@ -400,7 +400,7 @@ module sph_lsq_moq
   elem_t wk_fault_byte;
   always_comb begin
     wk_fault_byte = elem_t'(wk_fault_elem);
-    if (word_run(wk_desc.mode, wk_desc.store)) begin
+    if (word_run(wk_desc.mode)) begin
       wk_fault_byte = (wk_fault_elem == wk_desc.vstart) ? elem_t'(wk_desc.stride)
           : elem_t'(wk_fault_elem << 2);
     end
@@ -434,7 +434,15 @@ module sph_lsq_moq
         mask_idx = MaskIdxW'(elem) & MaskIdxW'((1 << wk_log) - 1);
         rpt_post_data_o[g].delivered[h] = (elem >= (VlW + 2)'(wk_desc.vstart))
             && (elem < (VlW + 2)'(body_hi)) && (!wk_desc.masked || wk_mask_i[mask_idx]);
+
+        // Take every half that holds a body byte of a mask load
+        if (wk_desc.mode == MemMask) begin
+          elem = (VlW + 2)'((int'(wk_row_q) * RowHalvesLsq + g * LgHalves + h) * 4);
+          rpt_post_data_o[g].delivered[h] = (elem + (VlW + 2)'(3) >= (VlW + 2)'(wk_desc.vstart))
+              && (elem < (VlW + 2)'(body_hi));
+        end
       end
+      if (wk_desc.mode == MemMask) rpt_post_data_o[g].end_byte = 16'(body_hi);
     end
     if (wk_state_q == WkIdle && wk_q != tail_q && valid_q[wk_idx] && ready_q[wk_idx]
         && wk_desc.mode == MemFence) begin
@@ -478,6 +486,8 @@ module sph_lsq_moq
       look_info_o[p].eew64 = desc_q[m].eew64;
       look_info_o[p].elem_lo = desc_q[m].vstart;
       look_info_o[p].elem_hi = (wf_q[m] < desc_q[m].vl) ? wf_q[m] : desc_q[m].vl;
+      look_info_o[p].bytes = (desc_q[m].mode == MemMask);
+      look_info_o[p].rot = 2'(-desc_q[m].base[1:0]);
     end
   end
 

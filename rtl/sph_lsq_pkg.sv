@@ -71,6 +71,8 @@ package sph_lsq_pkg;
     logic eew64;
     vl_t elem_lo;
     vl_t elem_hi;
+    logic bytes;
+    logic [1:0] rot;
   } rd_info_t;
 
   // Line written or cut, read port to context

@@ -60,6 +60,8 @@ module sph_lsq_rdport
     ofs_t ofs;
     logic err;
     logic mapped;
+    logic bytes;
+    logic [1:0] rot;
     group_mask_t members;
     word_map_t words;
   } line_meta_t;
@@ -125,6 +127,18 @@ module sph_lsq_rdport
   line_map_t map_rdata;
   line_map_t map_wdata;
   rd_trk_t r_trk;
+
+  // Rotate a line up by whole bytes, so that the words of a mask load line up with the register
+  function automatic logic [LineW-1:0] rotate_bytes(input logic [LineW-1:0] line,
+                                                    input logic [1:0] rot);
+    logic [LineW-1:0] rotated;
+    for (int b = 0; b < LineBytes; b++) begin
+      logic [$clog2(LineBytes)-1:0] source;
+      source = $clog2(LineBytes)'(b - int'(rot));
+      rotated[8*b+:8] = line[8*source+:8];
+    end
+    return rotated;
+  endfunction
 
   // Queue requests per context
   always_comb begin
@@ -351,6 +365,8 @@ module sph_lsq_rdport
     pick_meta.ofs = trk_ofs_q[pick_trk];
     pick_meta.err = trk_err_q[pick_trk];
     pick_meta.mapped = trk_mapped_q[pick_trk];
+    pick_meta.bytes = pick_info.bytes;
+    pick_meta.rot = pick_info.bytes ? pick_info.rot : '0;
     pick_meta.members = '0;
     pick_meta.words = '0;
     if (trk_mapped_q[pick_trk]) begin
@@ -426,6 +442,7 @@ module sph_lsq_rdport
   always_comb begin
     logic signed [OfsW:0] lo_half;
     logic signed [OfsW:0] hi_half;
+    logic signed [OfsW+2:0] line_byte;
     int elem_log;
     logic [VlW+1:0] elem_base;
     elem_log  = RegLog - (head_meta.eew64 ? 3 : 2);
@@ -436,13 +453,21 @@ module sph_lsq_rdport
           - 1'b1);
     end else begin
       lo_half = (head_meta.ofs < 0) ? '0 : (OfsW + 1)'(head_meta.ofs);
-      hi_half = (OfsW + 1)'(head_meta.ofs) + (OfsW + 1)'(LineWords - 1);
+      hi_half = (OfsW + 1)'(head_meta.ofs) + (OfsW + 1)'(LineWords - 1)
+          + (OfsW + 1)'(head_meta.rot != '0);
       if (hi_half > (OfsW + 1)'(RegHalves - 1)) hi_half = (OfsW + 1)'(RegHalves - 1);
     end
     row_first = row_t'(lo_half >>> RowLog);
     row_last = row_t'(hi_half >>> RowLog);
     row_cur = started_q ? row_q : row_first;
     first_elem = vl_t'(elem_base + ((VlW + 2)'(lo_half) >> (head_meta.eew64 ? 1 : 0)));
+
+    // Count the first byte of a mask load line from its byte offset
+    line_byte = ((OfsW + 3)'(head_meta.ofs) <<< 2) + (OfsW + 3)'(head_meta.rot);
+    if (head_meta.bytes) begin
+      first_elem = vl_t'(((VlW + 2)'(head_meta.uop) << RegLog)
+          + ((line_byte < 0) ? '0 : (VlW + 2)'(line_byte)));
+    end
     if (first_elem < head_meta.elem_lo) first_elem = head_meta.elem_lo;
 
     for (int g = 0; g < NumLg; g++) begin
@@ -457,6 +482,9 @@ module sph_lsq_rdport
         logic [VlW+1:0] elem;
         word_idx_t word;
         logic in_line;
+        logic signed [OfsW+3:0] byte_index;
+        logic [3:0] in_bytes;
+        logic [VlW+1:0] byte_pos;
         half = (OfsW + 2)'(int'(row_cur) * RowHalvesLsq + g * LgHalves + h);
         rel  = half - (OfsW + 2)'(head_meta.ofs);
         elem = elem_base + ((VlW + 2)'(half) >> (head_meta.eew64 ? 1 : 0));
@@ -470,6 +498,22 @@ module sph_lsq_rdport
         wr_o[g].data[32*h+:32] = head_data[32*word+:32];
         wr_o[g].half_en[h] = in_line && !head_meta.err
             && (elem >= (VlW + 2)'(head_meta.elem_lo)) && (elem < (VlW + 2)'(head_meta.elem_hi));
+
+        // Enable the bytes of a mask load that fall in the line
+        // The half past the last word of the line takes its first bytes when the load is not
+        // word aligned. The other bytes of a half at either end of the body are written as
+        // well, because the load row takes them back from the old destination.
+        for (int k = 0; k < 4; k++) begin
+          byte_index  = ((OfsW + 4)'(rel) <<< 2) + (OfsW + 4)'(k) - (OfsW + 4)'(head_meta.rot);
+          in_bytes[k] = (byte_index >= 0) && (byte_index < (OfsW + 4)'(LineBytes));
+        end
+        byte_pos = ((VlW + 2)'(head_meta.uop) << RegLog) + ((VlW + 2)'(half) << 2);
+        if (head_meta.bytes) begin
+          wr_o[g].half_en[h] = (in_bytes != '0) && !head_meta.err
+              && (byte_pos + (VlW + 2)'(3) >= (VlW + 2)'(head_meta.elem_lo))
+              && (byte_pos < (VlW + 2)'(head_meta.elem_hi));
+          wr_o[g].keep_bytes[4*h+:4] = wr_o[g].half_en[h] ? ~in_bytes : '0;
+        end
       end
       step_need[g]  = line_valid_q[line_rd_q] && (wr_o[g].half_en != '0) && !acc_q[g] && head_live;
       wr_o[g].valid = step_need[g];
@@ -722,7 +766,7 @@ module sph_lsq_rdport
         line_meta_q[line_wr_q].words <= map_rdata.words;
         line_meta_q[line_wr_q].members <= fetch_second_q ? map_rdata.second_members
                                                          : map_rdata.members;
-        line_data_q[line_wr_q] <= ram_rdata;
+        line_data_q[line_wr_q] <= rotate_bytes(ram_rdata, fetch_meta_q.rot);
         line_valid_q[line_wr_q] <= 1'b1;
         line_wr_q <= !line_wr_q;
       end

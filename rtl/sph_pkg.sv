@@ -98,6 +98,7 @@ package sph_pkg;
   typedef logic [WeightW-1:0] weight_t;
   typedef logic [LgRowW-1:0] lg_row_data_t;
   typedef logic [LgHalves-1:0] lg_halves_t;
+  typedef logic [LgRowW/8-1:0] lg_bytes_t;
 
   // Exception causes reported on the completion channel
   localparam cause_t CauseIllegal = 5'd2;
@@ -398,6 +399,7 @@ package sph_pkg;
     row_t row;
     lg_row_data_t data;
     lg_halves_t half_en;
+    lg_bytes_t keep_bytes;
   } vrf_wr_t;
 
   // Final delivered set of one load row slice, LSQ to RS bank
@@ -408,6 +410,7 @@ package sph_pkg;
     rob_idx_t rob;
     row_t row;
     lg_halves_t delivered;
+    logic [15:0] end_byte;
   } row_post_t;
 
   // VRF row read, XLU to lane group

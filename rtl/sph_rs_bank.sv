@@ -244,6 +244,7 @@ module sph_rs_bank
           && (post.rob == issue_all_uop_i.rob)) begin
         dispatch_slot.post_seen[post.row] = 1'b1;
         dispatch_slot.active[post.row] = post.delivered;
+        if (post.end_byte != '0) dispatch_slot.info.scalar[15:0] = post.end_byte;
       end
     end
   end

@@ -132,8 +132,10 @@ module sph_rs_entry
     end
   end
 
+  // Cut the byte bounds of a mask load at its fault
   always_ff @(posedge clk_i) begin
     if (alloc_i) info_q <= alloc_slot_i.info;
+    else if (post_hit && (post_i.end_byte != '0)) info_q.scalar[15:0] <= post_i.end_byte;
     if (wake_en) active_q <= active_d;
   end
 

@@ -917,6 +917,7 @@ module sph_xlu
       xlu_lg_wr_o[g].row = wq_head.row;
       xlu_lg_wr_o[g].data = wq_head.data[g*LgRowW+:LgRowW];
       xlu_lg_wr_o[g].half_en = '1;
+      xlu_lg_wr_o[g].keep_bytes = '0;
     end
   end
 
