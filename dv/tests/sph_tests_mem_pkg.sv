@@ -1842,6 +1842,62 @@ package sph_tests_mem_pkg;
     endtask
   endclass
 
+  // vlm.v from byte offsets inside a line, with its mask used at once
+  class sph_test_vlm_offsets extends sph_mem_fault_test;
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+      arith_extended_legal = 1;
+      xlu_extended_legal = 1;
+    endfunction
+
+    // Load v0, then AND it into a register of its own and add under it
+    function void add_mask_case(int index, int sew, int lmul, longint unsigned vl,
+                                longint unsigned vstart, longint unsigned addr);
+      sph_tb_log::info($sformatf(
+                       "vlm.v at byte %0d of a line, vl %0d at SEW %0d LMUL %0d, vstart %0d",
+                       addr % LineBytes,
+                       vl,
+                       sew,
+                       lmul,
+                       vstart
+                       ));
+      add(0, rvv::vsetvli(5, 10, sew, lmul), vl);
+      if (vstart != 0) add(0, rvv::csrw(CsrVstart, 14), vstart);
+      add(0, rvv::vlm(0, 11), addr);
+      add(0, rvv::vmlogic_mm(F6Mand, 1 + index, 0, 7), 0);
+      add(0, rvv::vadd_vv(DataReg, DataReg, IndexReg, 1'b0), 0);
+    endfunction
+
+    virtual function void build();
+      longint unsigned base = ctx_base(0);
+      longint unsigned masks = base + TableArea;
+      longint unsigned error_line = masks + 64'h440;
+      longint unsigned fault_line = take_out(0, 2 * LineBytes);
+      use_ctx(0, base, fault_line + 10);
+      set_latency(40, 200);
+      preload_bytes(masks, 64'h1000);
+      preload_bytes(fault_line, 2 * LineBytes);
+      add_register_init(0);
+
+      // The bound cuts a load from byte 3 of a line at its byte 7, which resumes once it moves
+      add_mask_case(0, 32, 4, 95, 2, fault_line + 3);
+      plan(CauseLoadAccess, 7, 0, base + WinSize, 1);
+
+      // Offsets 1, 2 and 63, none with vl a multiple of 8
+      add_mask_case(1, 32, 1, 13, 0, masks + 64'h41);
+      add_mask_case(2, 32, 4, 77, 3, masks + 64'h82);
+      add_mask_case(3, 64, 8, vlmax(64, 8) - 3, 5, masks + 64'h13F);
+
+      // SLVERR on the second line of a load from byte 61 traps at its byte 3
+      add_read_error(error_line + LineBytes, AxiRespSlverr);
+      add_mask_case(4, 32, 8, vlmax(32, 8) - 5, 0, error_line + 61);
+      plan(CauseLoadAccess, 3, error_line + LineBytes, 0, 1);
+
+      add_group_store(0, DataReg, 32, 8);
+      add_dump(0, base + WinSize - dump_bytes() - 64'h1000);
+    endfunction
+  endclass
+
   // Test names
   function automatic sph_tb_test sph_tests_create(string name, virtual sph_tb_if vif);
     sph_test_indexed_forms indexed_forms;
@@ -1860,6 +1916,7 @@ package sph_tests_mem_pkg;
     sph_test_store_b_error store_b_error;
     sph_test_spmv_two_ctx spmv_two_ctx;
     sph_test_mem_random mem_random;
+    sph_test_vlm_offsets vlm_offsets;
     sph_test_coalescing coalescing;
     sph_test_mask_store_tail mask_store_tail;
     sph_test_mask_load_vadd mask_load_vadd;
@@ -1963,6 +2020,10 @@ package sph_tests_mem_pkg;
       "mem_fof_two_ctx": begin
         fof_two_ctx = new(name, vif);
         return fof_two_ctx;
+      end
+      "mem_vlm_offsets": begin
+        vlm_offsets = new(name, vif);
+        return vlm_offsets;
       end
       default: return null;
     endcase
