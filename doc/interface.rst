@@ -156,7 +156,11 @@ do so before it raises the acknowledge if it resumes from the trapping
 instruction. The core resumes by reissuing from the trapping
 instruction, with the vector CSRs as the trap left them.
 
-A load or store trap sets vstart to the faulting element. An illegal
+A load or store trap sets vstart to the faulting element. The elements of
+``vlm.v``, ``vsm.v`` and ``vs<n>r.v`` are bytes. A ``vlm.v`` or ``vsm.v``
+may start at any byte address and traps at its first byte outside the
+window, and a ``vlm.v`` also at the first byte of its body that a failing
+read beat serves. An illegal
 instruction leaves vstart as the last committed CSR write or trap set it, or
 0 once a vector instruction after that write has committed. A ``csrr`` of
 vstart after the acknowledge returns this value, and the next vector

@@ -44,9 +44,9 @@ from the cross-lane unit, and masked-off elements are dropped from their
 groups before the window check, so they neither fault nor take a line. A
 masked unit-stride load is walked as a strided load with a stride of one
 element. Whole-register loads are unit-stride loads of n x VLEN / EEW
-elements, and a ``vlm.v`` is a unit-stride load of the 32-bit words that
-cover its bytes. Index rows of stores travel the same transfer path but go
-to the store data slots, and they take no index slot.
+elements, and a ``vlm.v`` is a unit-stride load of bytes from any address.
+Index rows of stores travel the same transfer path but go to the store data
+slots, and they take no index slot.
 
 Elements are checked in ascending element order. The first element that
 lies outside the window or is not aligned to its EEW cuts its group there,
@@ -625,9 +625,9 @@ send a beat every cycle.
 Known limits
 ~~~~~~~~~~~~
 
-A ``vs<n>r.v`` and a ``vlm.v`` are checked against the window per 32-bit
-word from their address. Where the window's base or bound does not fall on
-such a word, the access traps at the first byte of the word that crosses
+A ``vs<n>r.v`` is checked against the window per 32-bit word from its
+address. Where the window's base or bound does not fall on such a word, the
+access traps at the first byte of the word that crosses
 it, although the bytes below the edge lie inside the window. A fault at a
 byte past the largest element index of the build (1,023 large, 255 small)
 cannot be reported in vstart, which only a ``vs4r.v`` or ``vs8r.v`` can

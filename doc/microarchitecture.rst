@@ -78,9 +78,7 @@ vill is set, and any FP instruction (``vfmv.v.f``, sign injection and
        ``vsoxei64.v``, fault-only-first ``vle32ff.v``, ``vle64ff.v``, masked
        or not, the whole-register loads ``vl<n>re32.v``, ``vl<n>re64.v`` and
        stores ``vs1r.v``, ``vs2r.v``, ``vs4r.v``, ``vs8r.v``, and the mask
-       loads and stores ``vlm.v``, ``vsm.v``. A ``vlm.v`` from an address
-       that is not a multiple of 4 is not built in this release and traps
-       as an illegal instruction
+       loads and stores ``vlm.v``, ``vsm.v``
    * - Integer
      - ``vadd``, ``vsub``, ``vrsub``, ``vand``, ``vor``, ``vxor``, ``vsll``,
        ``vsrl``, ``vsra``, ``vminu``, ``vmin``, ``vmaxu``, ``vmax`` in the
@@ -142,8 +140,7 @@ is, needs vd and vs2 aligned to n and traps while vill is set.
 trap while vill is set. The bytes of vd past them keep their old values, as
 every tail does. ``vs<n>r.v`` stores n x VLEN / 8 bytes whatever vl and
 vtype are, also while vill is set, and needs vs3 aligned to n. vstart counts
-bytes for all three. A ``vlm.v`` whose address is not a multiple of 4 traps
-as an illegal instruction in this release.
+bytes for all three. ``vlm.v`` and ``vsm.v`` take any byte address.
 ``vmv.s.x`` and ``vfmv.s.f`` write element 0 only when vl is above 0 and
 vstart is 0. ``vfredusum`` adds in element order exactly as ``vfredosum``
 does, so both give the same result. FP reductions accrue the flags of every
@@ -417,15 +414,25 @@ waits in the read trackers until the micro-ops are dispatched.
 saturated) the context can take now, and rename sends a store only when the
 credit covers it (1 slot, or 2 or 3 for an indexed store).
 
-The EEW 8 forms are not run byte by byte everywhere. A ``vsm.v`` descriptor
-(``MemMask``, a store) counts bytes in ``vl`` and ``vstart``. A ``vlm.v``
-descriptor (``MemMask``, a load) and a ``vs<n>r.v`` descriptor
-(``MemWhole``) count 32-bit words, with the body rounded out to whole words,
-and ``stride`` holds vstart in bytes. The window is checked per word for
-these two, and the LSQ reports a fault at the first byte of the faulting
-word, or at the byte vstart when that word is the first of the body. The
-store drain starts a ``vs<n>r.v`` at the byte vstart. The lane groups cut a
-``vlm.v`` to its bytes, as the next section describes.
+A ``vlm.v`` or ``vsm.v`` descriptor (``MemMask``) counts bytes in ``vl``
+and ``vstart``, so the window is checked per byte and a fault is reported at
+the first faulting byte. A ``vs<n>r.v`` descriptor (``MemWhole``) counts
+32-bit words, with the body rounded out to whole words, and ``stride`` holds
+vstart in bytes. Its window is checked per word, and the LSQ reports a fault
+at the first byte of the faulting word, or at the byte vstart when that word
+is the first of the body. The store drain starts a ``vs<n>r.v`` at the byte
+vstart.
+
+A ``vlm.v`` is cut into lines like any unit-stride load, from the line that
+holds its byte vstart to the line that holds its last byte. Because the
+address need not be a multiple of 4, a register word can take its bytes from
+two lines. The read port therefore rotates each line of a ``vlm.v`` up by
+``(-base) mod 4`` bytes as it leaves the line buffer, in the stage that
+reads the buffer, so that the rotated line's words fall on register words.
+The row slice then carries a byte mask (``keep_bytes``) for the words at the
+two ends of the line. A read error marks the first body byte that the line
+serves. The lane groups cut a ``vlm.v`` to its body, as the next section
+describes.
 
 Fault-only-first loads
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -506,9 +513,13 @@ delivered.
 A load row carries one enable per byte of the slice in ``scalar``: the
 bytes of the delivered halves, and for a ``vlm.v`` only those inside the
 byte bounds that decode places in the micro-op's ``scalar`` (first byte in
-bits 31:16, end in bits 15:0, end 0 for every other load). ``rd_vs3`` is
-set whenever a byte is not enabled, and such a row waits for ``old_vd`` even
-when every half was delivered.
+bits 31:16, end in bits 15:0, end 0 for every other load). The posts of a
+``vlm.v`` carry the end of the delivered body in ``end_byte``, which is
+lower than the end from decode when the load faults. The RS entry takes a
+nonzero ``end_byte`` in place of its end, so a fault inside a word keeps the
+old bytes from the faulting byte up. ``rd_vs3`` is set whenever a byte is
+not enabled, and such a row waits for ``old_vd`` even when every half was
+delivered.
 
 A load row with every byte enabled reads nothing. The lane group raises
 its row event once no accepted load write of that row is still pending. A
@@ -535,8 +546,9 @@ Load data reaches the VRF on ``lsq_lg_wr`` (``vrf_wr_t``), one row slice per
 cycle per lane group, with a valid/ready handshake. A write of a context
 that is being flushed, or of an older epoch, can be withdrawn before it is
 taken, because the LSQ drops the writes of a flushed line from the flush
-cycle on. Only the halves in ``half_en`` are written. The lane group merges a partial word by
-read-modify-write. A write accepted in cycle ``t`` is seen by every read the
+cycle on. Only the halves in ``half_en`` are written, and within them the
+bytes set in ``keep_bytes`` keep their value. The lane group merges a
+partial word by read-modify-write. A write accepted in cycle ``t`` is seen by every read the
 lane group starts after cycle ``t``. When every element of a row slice has
 been delivered or cut (tail, mask, fault), the LSQ sends one ``row_post_t``
 for that row to the lane group's RS bank, with ``delivered`` the halves it

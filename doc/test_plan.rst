@@ -145,6 +145,12 @@ Directed tests
        by a ``vadd.vv`` under v0, at SEW 32 and 64 and LMUL 1 to 8, and
        once with vstart inside a word. The bytes of v0 past the load keep
        their old values
+   * - ``mem_vlm_offsets``
+     - ``vlm.v`` from byte offsets 1, 2, 3, 61 and 63 of a line with vl not
+       a multiple of 8 and vstart 0 or above, each followed at once by a
+       ``vmand.mm`` and a ``vadd.vv`` under v0. One load meets the window
+       bound at its byte 7 and one meets SLVERR on its second line at its
+       byte 3. Both must trap at that byte, and each resumes from there
    * - ``mem_whole_store_vl1``
      - ``vs1r.v``, ``vs2r.v``, ``vs4r.v`` and ``vs8r.v`` with vl 1 at SEW 32,
        every byte of each group stored
