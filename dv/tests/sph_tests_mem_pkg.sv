@@ -1847,7 +1847,7 @@ package sph_tests_mem_pkg;
     function new(string name, virtual sph_tb_if vif);
       super.new(name, vif);
       arith_extended_legal = 1;
-      xlu_extended_legal = 1;
+      xlu_extended_legal   = 1;
     endfunction
 
     // Load v0, then AND it into a register of its own and add under it
