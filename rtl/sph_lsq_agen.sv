@@ -84,6 +84,7 @@ module sph_lsq_agen
   logic [15:6] last_q;
   addr_t acc_q;
   addr_t bound_q;
+  addr_t win_base_q;
   logic empty_q;
   vl_t elem_q;
   logic [$clog2(VlW + 1)-1:0] bit_q;
@@ -210,7 +211,7 @@ module sph_lsq_agen
       elem = s1_q.elem0 + vl_t'(k);
       body = (elem >= desc.vstart) && (elem < desc.vl) && s1_q.mask[k];
       mis  = desc.eew64 ? (s1_q.addr[k][2:0] != '0) : (s1_q.addr[k][1:0] != '0);
-      out  = empty_q || (s1_q.addr[k] < cfg_i.win_base) || (s1_q.addr[k] > bound_q);
+      out  = empty_q || (s1_q.addr[k] < win_base_q) || (s1_q.addr[k] > bound_q);
       if (body && !cut && (mis || out)) begin
         cut = 1'b1;
         s2_fault = 1'b1;
@@ -323,6 +324,7 @@ module sph_lsq_agen
       last_q <= '0;
       acc_q <= '0;
       bound_q <= '0;
+      win_base_q <= '0;
       empty_q <= 1'b0;
       elem_q <= '0;
       bit_q <= '0;
@@ -348,6 +350,7 @@ module sph_lsq_agen
                 state_q <= AgIndex;
               end else begin
                 bound_q <= last[AddrW-1:0];
+                win_base_q <= cfg_i.win_base;
                 empty_q <= last[AddrW];
                 elem_q <= start_elem;
                 acc_q <= '0;

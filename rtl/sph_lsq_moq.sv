@@ -146,6 +146,7 @@ module sph_lsq_moq
   addr_t c_lo_q;
   addr_t c_hi_q;
   logic [AddrW:0] c_room_q;
+  addr_t c_win_base_q;
   logic [3:0] c_nlive_q;
 
   logic alloc;
@@ -299,7 +300,7 @@ module sph_lsq_moq
     // Byte elements are never misaligned
     if (c_desc.mode inside {MemWhole, MemMask}) c_mis = 1'b0;
     if (ranged(c_desc.mode) && c_desc.vl > c_desc.vstart) begin
-      if (c_mis || (c_lo_q < cfg_i.win_base)) begin
+      if (c_mis || (c_lo_q < c_win_base_q)) begin
         c_wf = c_desc.vstart;
       end else if (limit < (AddrW + 1)'(c_desc.vl)) begin
         c_wf = (limit > (AddrW + 1)'(c_desc.vstart)) ? vl_t'(limit) : c_desc.vstart;
@@ -330,6 +331,7 @@ module sph_lsq_moq
       c_lo_q <= '0;
       c_hi_q <= '0;
       c_room_q <= '0;
+      c_win_base_q <= '0;
       c_nlive_q <= '0;
     end else begin
       b_valid_q <= alloc;
@@ -340,6 +342,7 @@ module sph_lsq_moq
         c_lo_q <= b_lo;
         c_hi_q <= b_hi;
         c_room_q <= b_room;
+        c_win_base_q <= cfg_i.win_base;
         c_nlive_q <= b_nlive;
       end
       if (flush_i) b_valid_q <= 1'b0;

@@ -81,6 +81,7 @@ module sph_lsq_rdidx
   moq_idx_t [NumCtx-1:0] moq_q;
   mem_desc_t [NumCtx-1:0] desc_q;
   addr_t [NumCtx-1:0] last_q;
+  addr_t [NumCtx-1:0] win_base_q;
   logic [NumCtx-1:0] empty_q;
   uop_idx_t [NumCtx-1:0] uop_q;
   logic [NumCtx-1:0] uop_end_q;
@@ -324,7 +325,7 @@ module sph_lsq_rdidx
           && (elem < desc_q[b_q.ctx].vl) && b_q.mask[rel[GroupLogMax-1:0]];
       mis = b_q.eew64 ? (b_addr_q[i][2:0] != '0) : (b_addr_q[i][1:0] != '0);
       out = (b_addr_q[i][XlenW-1:AddrW] != '0) || empty_q[b_q.ctx]
-          || (b_addr_q[i][AddrW-1:0] < cfg_i[b_q.ctx].win_base)
+          || (b_addr_q[i][AddrW-1:0] < win_base_q[b_q.ctx])
           || (b_addr_q[i][AddrW-1:0] > last_q[b_q.ctx]);
       if (body && !cut && (mis || out)) begin
         cut = 1'b1;
@@ -421,6 +422,7 @@ module sph_lsq_rdidx
       moq_q <= '0;
       desc_q <= '0;
       last_q <= '0;
+      win_base_q <= '0;
       empty_q <= '0;
       uop_q <= '0;
       uop_end_q <= '0;
@@ -440,6 +442,7 @@ module sph_lsq_rdidx
           moq_q[c] <= start_moq_i[c];
           desc_q[c] <= start_desc_i[c];
           last_q[c] <= last[AddrW-1:0];
+          win_base_q[c] <= cfg_i[c].win_base;
           empty_q[c] <= last[AddrW];
           uop_q[c] <= '0;
           uop_end_q[c] <= 1'b0;

@@ -64,6 +64,7 @@ module sph_lsq_stchk
   logic idx64_q;
   logic sew64_q;
   addr_t last_q;
+  addr_t win_base_q;
   logic empty_q;
   logic cut_q;
 
@@ -132,6 +133,8 @@ module sph_lsq_stchk
   end
 
   // Check the window and alignment in element order
+  // The base is latched with the bound, so a window moved during the job never pairs a new
+  // base with an old bound.
   logic b_fault;
   vl_t  b_fault_elem;
   logic b_fault_mis;
@@ -150,7 +153,7 @@ module sph_lsq_stchk
       body = (elem >= vstart_q) && (elem < vl_q) && (!masked_q || mask_q[local_elem[MaskIdxW-1:0]]);
       mis = sew64_q ? (b_addr_q[q][2:0] != '0) : (b_addr_q[q][1:0] != '0);
       out = (b_addr_q[q][XlenW-1:AddrW] != '0) || empty_q
-          || (b_addr_q[q][AddrW-1:0] < cfg_i[ctx_q].win_base)
+          || (b_addr_q[q][AddrW-1:0] < win_base_q)
           || (b_addr_q[q][AddrW-1:0] > last_q);
       if (body && (mis || out)) begin
         b_fault = 1'b1;
@@ -190,6 +193,7 @@ module sph_lsq_stchk
       idx64_q <= 1'b0;
       sew64_q <= 1'b0;
       last_q <= '0;
+      win_base_q <= '0;
       empty_q <= 1'b0;
       cut_q <= 1'b0;
       last_pick_q <= SdbW'(S - 1);
@@ -210,6 +214,7 @@ module sph_lsq_stchk
       idx64_q <= pick_desc.idx64;
       sew64_q <= pick_desc.sew64;
       last_q <= pick_last[AddrW-1:0];
+      win_base_q <= cfg_i[ctx_i[pick]].win_base;
       empty_q <= pick_last[AddrW];
       cut_q <= 1'b0;
       last_pick_q <= pick;
