@@ -16,6 +16,7 @@ module sph_cfg
     input logic       [NumCtx-1:0]               issue_cfg_stall_i,
     input logic       [NumCtx-1:0]               lsq_cfg_mem_stall_i,
     input store_err_t                            lsq_all_store_err_i,
+    input logic       [NumCtx-1:0]               lsq_cfg_mem_busy_i,
 
     output logic [NumCtx-1:0] cfg_core_error_o,
     output logic              cfg_irq_o
@@ -184,6 +185,7 @@ module sph_cfg
         .issue_ctx_stall_i  (issue_cfg_stall_i[c]),
         .lsq_ctx_mem_stall_i(lsq_cfg_mem_stall_i[c]),
         .lsq_ctx_store_err_i(lsq_all_store_err_i),
+        .lsq_ctx_mem_busy_i (lsq_cfg_mem_busy_i[c]),
         .ctx_core_error_o   (cfg_core_error_o[c]),
         .ctx_irq_o          (ctx_irq[c])
     );

@@ -24,6 +24,7 @@ module sph_cfg_ctx
     input logic                      issue_ctx_stall_i,
     input logic                      lsq_ctx_mem_stall_i,
     input store_err_t                lsq_ctx_store_err_i,
+    input logic                      lsq_ctx_mem_busy_i,
 
     output logic ctx_core_error_o,
     output logic ctx_irq_o
@@ -48,6 +49,7 @@ module sph_cfg_ctx
   localparam logic [4:0] RegErrStatus = 5'h10;
   localparam logic [4:0] RegErrAddrLo = 5'h11;
   localparam logic [4:0] RegErrAddrHi = 5'h12;
+  localparam logic [4:0] RegStatus = 5'h13;
 
   localparam int HalfW = 32;
   localparam int StallCountW = 32;
@@ -79,6 +81,11 @@ module sph_cfg_ctx
   logic [31:0] cfg_rdata;
   logic [31:0] strb_mask;
   logic [31:0] merged;
+  addr_t win_base_shadow_q;
+  addr_t win_bound_shadow_q;
+  addr_t win_base_shadow_d;
+  addr_t win_bound_shadow_d;
+  logic win_shadow_en;
 
   logic [ElemOpsW-1:0] elem_ops_s1;
   logic stall_s1;
@@ -103,6 +110,8 @@ module sph_cfg_ctx
   logic err_status_en;
   addr_t err_addr_q;
   logic err_addr_en;
+  logic mem_busy_q;
+  logic mem_busy_en;
 
   // Read configuration registers
   always_comb begin
@@ -111,10 +120,10 @@ module sph_cfg_ctx
     unique case (bus_ctx_index_i)
       RegCtrl: cfg_rdata = {30'b0, cfg_q.irq_en, cfg_q.enable};
       RegArb: cfg_rdata = {16'b0, cfg_q.burst_credit, 4'b0, cfg_q.weight};
-      RegWinBaseLo: cfg_rdata = cfg_q.win_base[31:0];
-      RegWinBaseHi: cfg_rdata = {16'b0, cfg_q.win_base[AddrW-1:32]};
-      RegWinBoundLo: cfg_rdata = cfg_q.win_bound[31:0];
-      RegWinBoundHi: cfg_rdata = {16'b0, cfg_q.win_bound[AddrW-1:32]};
+      RegWinBaseLo: cfg_rdata = win_base_shadow_q[31:0];
+      RegWinBaseHi: cfg_rdata = {16'b0, win_base_shadow_q[AddrW-1:32]};
+      RegWinBoundLo: cfg_rdata = win_bound_shadow_q[31:0];
+      RegWinBoundHi: cfg_rdata = {16'b0, win_bound_shadow_q[AddrW-1:32]};
       RegPreg: cfg_rdata = {26'b0, cfg_q.preg_shared_cap};
       RegRs: cfg_rdata = {19'b0, cfg_q.rs_cap, 3'b0, cfg_q.rs_min};
       RegRdTrk: cfg_rdata = {16'b0, cfg_q.rdtrk_cap, cfg_q.rdtrk_min};
@@ -133,8 +142,35 @@ module sph_cfg_ctx
 
   assign merged = (cfg_rdata & ~strb_mask) | (bus_ctx_wdata_i & strb_mask);
 
+  // Stage the window words
+  always_comb begin
+    win_base_shadow_d  = win_base_shadow_q;
+    win_bound_shadow_d = win_bound_shadow_q;
+    unique case (bus_ctx_index_i)
+      RegWinBaseLo: win_base_shadow_d[31:0] = merged;
+      RegWinBaseHi: win_base_shadow_d[AddrW-1:32] = merged[AddrHiW-1:0];
+      RegWinBoundLo: win_bound_shadow_d[31:0] = merged;
+      RegWinBoundHi: win_bound_shadow_d[AddrW-1:32] = merged[AddrHiW-1:0];
+      default: ;
+    endcase
+  end
+
+  assign win_shadow_en = bus_ctx_wr_en_i &&
+      (bus_ctx_index_i inside {RegWinBaseLo, RegWinBaseHi, RegWinBoundLo, RegWinBoundHi});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_base_shadow_q  <= '0;
+      win_bound_shadow_q <= '0;
+    end else if (win_shadow_en) begin
+      win_base_shadow_q  <= win_base_shadow_d;
+      win_bound_shadow_q <= win_bound_shadow_d;
+    end
+  end
+
   // Form the configuration after the write
-  // A written weight of 0 is stored as 1, so every reader sees a usable weight.
+  // A written weight of 0 is stored as 1, so every reader sees a usable weight. The window
+  // moves as a whole on the WIN_BOUND_HI write, so no check ever sees half of a new window.
   always_comb begin
     cfg_d = cfg_q;
     unique case (bus_ctx_index_i)
@@ -146,10 +182,10 @@ module sph_cfg_ctx
         cfg_d.weight = (merged[3:0] == '0) ? weight_t'(1) : merged[3:0];
         cfg_d.burst_credit = merged[15:8];
       end
-      RegWinBaseLo: cfg_d.win_base[31:0] = merged;
-      RegWinBaseHi: cfg_d.win_base[AddrW-1:32] = merged[AddrHiW-1:0];
-      RegWinBoundLo: cfg_d.win_bound[31:0] = merged;
-      RegWinBoundHi: cfg_d.win_bound[AddrW-1:32] = merged[AddrHiW-1:0];
+      RegWinBoundHi: begin
+        cfg_d.win_base  = win_base_shadow_q;
+        cfg_d.win_bound = win_bound_shadow_d;
+      end
       RegPreg: cfg_d.preg_shared_cap = merged[5:0];
       RegRs: begin
         cfg_d.rs_min = merged[4:0];
@@ -290,6 +326,17 @@ module sph_cfg_ctx
     end
   end
 
+  // Register the memory busy status
+  assign mem_busy_en = lsq_ctx_mem_busy_i != mem_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mem_busy_q <= 1'b0;
+    end else if (mem_busy_en) begin
+      mem_busy_q <= lsq_ctx_mem_busy_i;
+    end
+  end
+
   // Read every register
   always_comb begin
     ctx_bus_rdata_o  = cfg_rdata;
@@ -302,10 +349,12 @@ module sph_cfg_ctx
       RegErrStatus: ctx_bus_rdata_o = {31'b0, err_status_q};
       RegErrAddrLo: ctx_bus_rdata_o = err_addr_q[31:0];
       RegErrAddrHi: ctx_bus_rdata_o = {16'b0, err_addr_q[AddrW-1:32]};
+      RegStatus: ctx_bus_rdata_o = {31'b0, mem_busy_q};
       default: ;
     endcase
     unique case (bus_ctx_index_i)
-      RegElemOpsLo, RegElemOpsHi, RegDstall, RegMstall, RegErrStatus, RegErrAddrLo, RegErrAddrHi:
+      RegElemOpsLo, RegElemOpsHi, RegDstall, RegMstall, RegErrStatus, RegErrAddrLo, RegErrAddrHi,
+          RegStatus:
       ctx_bus_mapped_o = 1'b1;
       default: ;
     endcase

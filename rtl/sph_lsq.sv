@@ -62,6 +62,7 @@ module sph_lsq
     output logic    [NumPorts-1:0] lsq_mem_b_ready_o,
 
     output logic [NumCtx-1:0] lsq_cfg_mem_stall_o,
+    output logic [NumCtx-1:0] lsq_cfg_mem_busy_o,
     output logic [NumCtx-1:0] lsq_ctu_stale_o
 );
 
@@ -154,6 +155,7 @@ module sph_lsq
   rd_req_t [NumPorts-1:0][NumCtx-1:0] port_req;
   logic [NumPorts-1:0][NumCtx-1:0] port_req_ready;
   logic [NumPorts-1:0][NumCtx-1:0] port_stall;
+  logic [NumPorts-1:0][NumCtx-1:0] port_busy;
   moq_idx_t [NumPorts-1:0][NumCtx-1:0] port_look_moq;
   uop_idx_t [NumPorts-1:0][NumCtx-1:0] port_look_uop;
   rd_info_t [NumPorts-1:0][NumCtx-1:0] port_look_info;
@@ -447,6 +449,7 @@ module sph_lsq
         .req_i      (port_req[p]),
         .req_ready_o(port_req_ready[p]),
         .stall_o    (port_stall[p]),
+        .busy_o     (port_busy[p]),
         .ar_valid_o (lsq_mem_ar_valid_o[p]),
         .ar_o       (lsq_mem_ar_o[p]),
         .ar_ready_i (mem_lsq_ar_ready_i[p]),
@@ -742,6 +745,17 @@ module sph_lsq
   end
 
   assign lsq_issue_fof_o = fof_q;
+
+  // Flag memory work in flight
+  // A flushed context's reads still on AXI hold their trackers after the queue drops them.
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      lsq_cfg_mem_busy_o[c] = (moq_head[c] != moq_tail[c]);
+      for (int p = 0; p < NumPorts; p++) begin
+        if (port_busy[p][c]) lsq_cfg_mem_busy_o[c] = 1'b1;
+      end
+    end
+  end
 
   // Work of an older epoch held for the context
   // A flush drops every uncommitted load and store of the context at once, and dropped reads

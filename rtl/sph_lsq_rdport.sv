@@ -17,6 +17,7 @@ module sph_lsq_rdport
     input  rd_req_t [NumCtx-1:0] req_i,
     output logic    [NumCtx-1:0] req_ready_o,
     output logic    [NumCtx-1:0] stall_o,
+    output logic    [NumCtx-1:0] busy_o,
 
     // AXI4 read
     output logic    ar_valid_o,
@@ -739,6 +740,11 @@ module sph_lsq_rdport
         acc_q <= acc_q | (step_need & wr_ready_i);
       end
     end
+  end
+
+  // Flag contexts that hold trackers
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) busy_o[c] = (held_q[c] != '0);
   end
 
   // Fields that this port does not read

@@ -108,6 +108,7 @@ module sph_vpu
   lsq_done_t lsq_ctu_done;
   store_err_t lsq_all_store_err;
   logic [NumCtx-1:0] lsq_cfg_mem_stall;
+  logic [NumCtx-1:0] lsq_cfg_mem_busy;
 
   // Older epochs in flight
   logic [NumLg-1:0][NumCtx-1:0] lg_ctu_stale;
@@ -296,6 +297,7 @@ module sph_vpu
       .mem_lsq_b_i           (mem_vpu_b_i),
       .lsq_mem_b_ready_o     (vpu_mem_b_ready_o),
       .lsq_cfg_mem_stall_o   (lsq_cfg_mem_stall),
+      .lsq_cfg_mem_busy_o    (lsq_cfg_mem_busy),
       .lsq_ctu_stale_o       (lsq_ctu_stale)
   );
 
@@ -331,6 +333,7 @@ module sph_vpu
       .issue_cfg_stall_i  (issue_cfg_stall),
       .lsq_cfg_mem_stall_i(lsq_cfg_mem_stall),
       .lsq_all_store_err_i(lsq_all_store_err),
+      .lsq_cfg_mem_busy_i (lsq_cfg_mem_busy),
       .cfg_core_error_o   (vpu_core_error_o),
       .cfg_irq_o          (vpu_irq_o)
   );

@@ -16,6 +16,8 @@ module sph_cfg_check
 
     input ctx_cfg_t [NumCtx-1:0] cfg_all_ctx_o,
 
+    input logic [NumCtx-1:0] lsq_cfg_mem_busy_i,
+
     input logic [NumCtx-1:0] cfg_core_error_o,
     input logic              cfg_irq_o
 );
@@ -29,6 +31,21 @@ module sph_cfg_check
   logic floors_met;
   logic weights_set;
   logic [NumCtx-1:0] irq_expected;
+  logic [NumCtx-1:0] bound_hi_write;
+  logic [NumCtx-1:0] status_read;
+  logic transfer;
+
+  // Completed transfers to each context block
+  assign transfer = apb_cfg_req_i.psel && apb_cfg_req_i.penable && cfg_apb_rsp_o.pready;
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      logic hit;
+      hit = transfer && (apb_cfg_req_i.paddr[11:7] == 5'(c + 2));
+      bound_hi_write[c] = hit && apb_cfg_req_i.pwrite && (apb_cfg_req_i.paddr[6:2] == 5'h05);
+      status_read[c] = hit && !apb_cfg_req_i.pwrite && (apb_cfg_req_i.paddr[6:2] == 5'h13);
+    end
+  end
 
   always_comb begin
     rs_sum = '0;
@@ -90,16 +107,33 @@ module sph_cfg_check
   a_irq_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_irq_o == (|irq_expected));
 
+  // Windows and status per context
+  // STATUS data is registered in the first access cycle from a flop of the busy input, so a
+  // read returns the input of two cycles before its last cycle.
+  for (genvar c = 0; c < NumCtx; c++) begin : gen_ctx
+    a_window_moves_on_bound_hi :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !bound_hi_write[c] |=> $stable(
+        {cfg_all_ctx_o[c].win_base, cfg_all_ctx_o[c].win_bound}
+    ));
+    a_status_busy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) status_read[c] && $past(
+        rst_ni, 2
+    ) |-> cfg_apb_rsp_o.prdata == {31'b0, $past(
+        lsq_cfg_mem_busy_i[c], 2
+    )});
+  end
+
 endmodule
 
 bind sph_cfg sph_cfg_check u_cfg_check (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .apb_cfg_req_i   (apb_cfg_req_i),
-    .cfg_apb_rsp_o   (cfg_apb_rsp_o),
-    .cfg_all_ctx_o   (cfg_all_ctx_o),
-    .cfg_core_error_o(cfg_core_error_o),
-    .cfg_irq_o       (cfg_irq_o)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .apb_cfg_req_i     (apb_cfg_req_i),
+    .cfg_apb_rsp_o     (cfg_apb_rsp_o),
+    .cfg_all_ctx_o     (cfg_all_ctx_o),
+    .lsq_cfg_mem_busy_i(lsq_cfg_mem_busy_i),
+    .cfg_core_error_o  (cfg_core_error_o),
+    .cfg_irq_o         (cfg_irq_o)
 );
 
 /* verilator lint_on SYNCASYNCNET */

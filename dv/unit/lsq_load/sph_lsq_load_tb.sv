@@ -191,6 +191,7 @@ module sph_lsq_load_tb;
       .mem_lsq_b_i           ('0),
       .lsq_mem_b_ready_o     (),
       .lsq_cfg_mem_stall_o   (mem_stall),
+      .lsq_cfg_mem_busy_o    (),
       .lsq_ctu_stale_o       (stale)
   );
 
