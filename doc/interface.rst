@@ -400,22 +400,23 @@ registers at ``0x100 + 0x80 * c``. All registers are 32 bits.
      - WIN_BASE_LO
      - RW
      - 0
-     - Window base [31:0].
+     - Window base [31:0], staged.
    * - 0x0C
      - WIN_BASE_HI
      - RW
      - 0
-     - Window base [47:32] in [15:0].
+     - Window base [47:32] in [15:0], staged.
    * - 0x10
      - WIN_BOUND_LO
      - RW
      - 0
-     - Window bound [31:0] (exclusive).
+     - Window bound [31:0] (exclusive), staged.
    * - 0x14
      - WIN_BOUND_HI
      - RW
      - 0
-     - Window bound [47:32] in [15:0].
+     - Window bound [47:32] in [15:0]. The write moves the staged window
+       into use.
    * - 0x18
      - PREG
      - RW
@@ -476,6 +477,11 @@ registers at ``0x100 + 0x80 * c``. All registers are 32 bits.
      - RO
      - 0
      - Address [47:32] in [15:0].
+   * - 0x4C
+     - STATUS
+     - RO
+     - 0
+     - [0] memory busy.
 
 Minimums are reserved. Entries, slots and trackers below an enabled
 context's minimum are never given to another context, even while the owner
@@ -504,3 +510,28 @@ and its entries are freed as its micro-ops issue and commit.
 Changing a window while the context has memory work in flight is allowed, and
 each element is checked against the window in force when its address is
 generated.
+
+Window writes are staged. A write to WIN_BASE_LO, WIN_BASE_HI or
+WIN_BOUND_LO changes only the staged window, and a write to WIN_BOUND_HI
+moves all four staged words into use in one cycle. The four registers read
+the staged window, so you read back what you wrote before the move. A
+context's window therefore changes exactly at the WIN_BOUND_HI write, and you
+must write WIN_BOUND_HI last. Instructions in flight at that write may see
+either window, element by element, but every element is checked against one
+whole window and never against the new base with the old bound.
+
+STATUS bit 0 (busy) is set while the context has memory work in flight:
+
+* a load or store micro-op that has been decoded and is not yet committed or
+  flushed,
+* a committed store whose last B response has not returned,
+* a read burst whose R beats have not all returned, including reads of a
+  flushed context that the block drops.
+
+The bit lags this state by one cycle and clears within 16 cycles of the
+response that ends the last such work. Before you reuse memory that only the
+old window covered, for example to give it to another context, write
+WIN_BOUND_HI and then wait until a later STATUS read returns busy clear. A
+running context sets the bit again with new work, which is checked against
+the new window, so you can also clear CTRL enable first and then wait for the
+bit to clear.

@@ -102,6 +102,10 @@
 #define SPH_VPU_ERR_ADDR_HI_MASK           0x0000FFFFu
 #define SPH_VPU_ERR_ADDR_RESET             0x00000000u
 
+#define SPH_VPU_STATUS                     0x4Cu
+#define SPH_VPU_STATUS_BUSY                0x00000001u
+#define SPH_VPU_STATUS_RESET               0x00000000u
+
 /* Limits checked on writes of minimums */
 #define SPH_VPU_RDTRK_MIN_FLOOR            8u
 #define SPH_VPU_SDB_MIN_FLOOR              3u

@@ -874,6 +874,7 @@ package sph_tests_pkg;
       reg_add(12'h40, "ERR_STATUS", 0, 32'h0, 32'h0);
       reg_add(12'h44, "ERR_ADDR_LO", 0, 32'h0, 32'h0);
       reg_add(12'h48, "ERR_ADDR_HI", 0, 32'h0, 32'h0);
+      reg_add(12'h4C, "STATUS", 0, 32'h0, 32'h0);
     endfunction
 
     // A weight of 0 reads as 1
@@ -951,7 +952,7 @@ package sph_tests_pkg;
       bit [31:0] data;
       for (int c = 0; c < NumCtx; c++) begin
         holes.push_back(ctx_reg(c, 12'h2C));
-        holes.push_back(ctx_reg(c, 12'h4C));
+        holes.push_back(ctx_reg(c, 12'h50));
         holes.push_back(ctx_reg(c, 12'h7C));
       end
       foreach (holes[i]) begin
