@@ -584,6 +584,17 @@ every response, register and memory byte.
        first cycle after reset every context offers, every AXI address and
        data channel is ready, and APB reads a register. Every limit and
        counter must read its reset value before the contexts run again.
+   * - ``iso_window_move``
+     - Context 0 runs indexed stores while its window moves from
+       [0x8000_0000, 0xC000_0000) to [0x1000_0000, 0x2000_0000) by four
+       writes, base first, with stores checked between them. Every element
+       addressed between the two windows (0x5000_0000 among them) must fault
+       and never be written, and each window must see some stores written.
+   * - ``iso_mem_busy``
+     - STATUS of context 0 reads 1 while a committed vse64 waits for its held
+       B and while an early read of a flushed load is held on R, and clears
+       within 16 cycles of the last response. STATUS of the idle context 1
+       reads 0 throughout.
 
 For the load, the add and the store, the three ``iso_min_share`` tests take
 the instruction's worst unloaded latency, multiply it by the sum of the

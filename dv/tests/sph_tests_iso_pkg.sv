@@ -1366,6 +1366,290 @@ package sph_tests_iso_pkg;
     endtask
   endclass
 
+  // A window moved by four writes, base first, under running indexed stores
+  class sph_test_iso_window_move extends sph_tb_test;
+    localparam longint unsigned OldBase = 64'h8000_0000;
+    localparam longint unsigned OldBound = 64'hC000_0000;
+    localparam longint unsigned NewBase = 64'h1000_0000;
+    localparam longint unsigned NewBound = 64'h2000_0000;
+    localparam longint unsigned GapAt = 64'h5000_0000;
+    localparam longint unsigned AreaOffset = 64'h10_0000;
+    localparam int Elems = 16;
+    localparam int OldRounds = 28;
+    localparam int GapStores = 40;
+    localparam int NewRounds = 10;
+
+    // Program indices that pace the window writes
+    int write_at  [3];
+    int gap_first;
+    int gap_end;
+
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+      mem_extended_legal = 1;
+    endfunction
+
+    static function bit in_gap(longint unsigned addr);
+      return addr >= NewBound && addr < OldBase;
+    endfunction
+
+    // An address in neither window, 0x5000_0000 on element 0 of every third round
+    static function longint unsigned gap_addr(int round, int elem);
+      if (elem == 0 && round % 3 == 0) return GapAt;
+      return NewBound + 64'({$urandom_range(32'h0FFF_FFFF, 0), 3'b000}) % (OldBase - NewBound);
+    endfunction
+
+    // Indices of one store, kept in the given window, and the element that leaves it
+    function void add_round(int round, longint unsigned base, longint unsigned other_base,
+                            bit whole);
+      longint unsigned index_at = base + AreaOffset + 64'(round) * Elems * 8;
+      longint unsigned out_at = base + 2 * AreaOffset + 64'(round) * Elems * 24;
+      int leave = whole ? Elems : $urandom_range(Elems - 1, 0);
+      for (int i = 0; i < Elems; i++) begin
+        longint unsigned addr = out_at + 64'(i) * 24;
+        if (i == leave) addr = gap_addr(round, i);
+        else if (i > leave && $urandom_range(2, 0) == 0)
+          addr = (i % 2 == 0) ? gap_addr(round, i) : other_base + 2 * AreaOffset + 64'(i) * 8;
+        preload_elem(index_at + 64'(i) * 8, 64, addr);
+      end
+      add(0, rvv::vle(64, 16, 11), index_at);
+      add(0, rvv::vsuxei(64, 24, 0, 16), 0);
+    endfunction
+
+    virtual function void build();
+      longint unsigned gap_index = OldBase + 3 * AreaOffset;
+      use_ctx(0, OldBase, OldBound);
+      preload_fp(OldBase, 64, Elems);
+      add(0, rvv::vsetvli(5, 10, 64, 1), Elems);
+      add(0, rvv::vle(64, 24, 11), OldBase);
+
+      // Stores under the old window, which the first three writes must not move
+      for (int r = 0; r < OldRounds; r++) begin
+        if (r == 4) write_at[0] = cores[0].prog.size();
+        if (r == 12) write_at[1] = cores[0].prog.size();
+        if (r == 20) write_at[2] = cores[0].prog.size();
+        add_round(r, OldBase, NewBase, $urandom_range(3, 0) == 0);
+      end
+
+      // Stores that fault at element 0 in both windows, in flight at the last write
+      for (int i = 0; i < Elems; i++) preload_elem(gap_index + 64'(i) * 8, 64, gap_addr(i, i));
+      add(0, rvv::vle(64, 16, 11), gap_index);
+      gap_first = cores[0].prog.size();
+      for (int i = 0; i < GapStores; i++) add(0, rvv::vsuxei(64, 24, 0, 16), 0);
+      gap_end = cores[0].prog.size();
+
+      // Stores under the new window
+      for (int r = 0; r < NewRounds; r++)
+      add_round(OldRounds + r, NewBase, OldBase, $urandom_range(3, 0) == 0);
+    endfunction
+
+    task wait_ports_idle(int cycles);
+      int quiet = 0;
+      while (quiet < cycles) begin
+        bit idle = 1;
+        @(posedge vif.clk);
+        foreach (ports[p]) if (!ports[p].idle()) idle = 0;
+        quiet = idle ? quiet + 1 : 0;
+      end
+    endtask
+
+    task wait_accepted(int index);
+      while (cores[0].next <= index) begin
+        @(posedge vif.clk);
+        if (cores[0].done())
+          sph_tb_log::fail($sformatf("program ended before #%0d was offered", index));
+      end
+    endtask
+
+    virtual task body();
+      bit [11:0] offsets[3] = '{12'h08, 12'h0C, 12'h10};
+      bit [31:0] values [3] = '{NewBase[31:0], {16'h0, NewBase[47:32]}, NewBound[31:0]};
+      start_cores();
+
+      // Write base and the low bound word while the stores run
+      foreach (offsets[i]) begin
+        wait_accepted(write_at[i]);
+        apb.write(ctx_reg(0, offsets[i]), values[i]);
+        apb.check(ctx_reg(0, offsets[i]), values[i]);
+        sph_tb_log::info(
+            $sformatf(
+            "context 0 at #%0d: wrote 0x%08h to offset 0x%02h", cores[0].next, values[i], offsets[i]
+            ));
+      end
+
+      // Complete the move once the first store of the gap block has trapped
+      // Older stores drain first, because the drain checks each element again against the window
+      // in force, and the reference does not know when that happens.
+      while (!cores[0].resp_cycle.exists(gap_first)) @(posedge vif.clk);
+      wait_ports_idle(50);
+      apb.write(ctx_reg(0, 12'h14), {16'h0, NewBound[47:32]});
+      win_base[0]  = NewBase;
+      win_bound[0] = NewBound;
+      model.set_window(0, NewBase, NewBound);
+      mem.add_window(0, NewBase, NewBound);
+      if (cores[0].accept_cycle.exists(gap_end))
+        sph_tb_log::fail("a store after the gap block was accepted before the window moved");
+      sph_tb_log::info(
+          $sformatf(
+          "context 0 at #%0d: window moved to [0x%0h, 0x%0h)", cores[0].next, NewBase, NewBound));
+      wait_cores();
+    endtask
+
+    // Nothing in the gap, and something in each window
+    virtual task final_checks();
+      int gap_bytes = 0;
+      int old_bytes = 0;
+      int new_bytes = 0;
+      foreach (mem.written[a]) begin
+        if (in_gap(a)) gap_bytes++;
+        else if (a >= OldBase && a < OldBound) old_bytes++;
+        else if (a >= NewBase && a < NewBound) new_bytes++;
+      end
+      sph_tb_log::info($sformatf(
+                       "%0d bytes written under the old window, %0d under the new, %0d between",
+                       old_bytes,
+                       new_bytes,
+                       gap_bytes
+                       ));
+      if (gap_bytes != 0)
+        sph_tb_log::fail($sformatf("%0d bytes written outside both windows", gap_bytes));
+      if (old_bytes == 0 || new_bytes == 0) sph_tb_log::fail("a window saw no store");
+    endtask
+  endclass
+
+  // STATUS busy bit over a held B and over reads dropped by a flush
+  class sph_test_iso_mem_busy extends sph_tb_test;
+    localparam bit [11:0] RegStatus = 12'h4C;
+    localparam int ClearBound = 16;
+
+    longint unsigned area_a;
+    longint unsigned area_s;
+    longint unsigned area_c;
+    longint unsigned area_d;
+    int trap_index;
+    bit resume_ok = 0;
+
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+      arith_extended_legal = 1;
+    endfunction
+
+    static function int port_of(longint unsigned addr);
+      return int'((addr / InterleaveBytes) % NumPorts);
+    endfunction
+
+    function int held(longint unsigned line, bit write);
+      return ports[port_of(line)].held_count(line, write);
+    endfunction
+
+    virtual function void build();
+      longint unsigned base = ctx_base(0);
+      area_a = base + 64'h1_0000;
+      area_s = base + 64'h2_0000;
+      area_c = base + 64'h3_0000;
+      area_d = base + 64'h4_0000;
+      use_ctx(0, base, base + WinSize);
+      use_ctx(1, ctx_base(1), ctx_base(1) + WinSize);
+      cores[0].min_shadow = 2;
+      cores[0].max_shadow = 2;
+      preload_fp(area_a, 64, vlmax(64, 1));
+      preload_fp(area_c, 64, vlmax(64, 1));
+      preload_fp(area_d, 64, vlmax(64, 1));
+
+      // A store whose B is held after it commits
+      add(0, rvv::vsetvli(5, 10, 64, 1), vlmax(64, 1));
+      add(0, rvv::vle(64, 8, 11), area_a);
+      add(0, rvv::vse(64, 8, 12), area_s);
+    endfunction
+
+    // A held read of C keeps the illegal instruction from committing while D is read early
+    function void add_flush_program();
+      add(0, rvv::vle(64, 16, 11), area_c);
+      trap_index = cores[0].prog.size();
+      add(0, rvv::vwaddu_vv(4, 8, 16));
+      add(0, rvv::vle(64, 24, 11), area_d);
+      add(0, rvv::vle(64, 0, 11), area_a);
+      add(0, rvv::vse(64, 24, 12), area_s + group_bytes(1));
+      add_dump(0, ctx_base(0) + WinSize - dump_bytes());
+    endfunction
+
+    virtual task on_trap(int ctx, int index, sph_ref_result_t res, inout int resume);
+      if (index != trap_index || res.cause != CauseIllegal)
+        sph_tb_log::fail($sformatf("unexpected trap of #%0d with cause %0d", index, res.cause));
+      while (!resume_ok) @(posedge vif.clk);
+      resume = index + 1;
+    endtask
+
+    // Read STATUS a few times, expecting one value for context 0 and 0 for context 1
+    task expect_status(bit busy, int reads, string when);
+      for (int i = 0; i < reads; i++) begin
+        apb.check(ctx_reg(0, RegStatus), {31'b0, busy});
+        apb.check(ctx_reg(1, RegStatus), 32'h0);
+      end
+      sph_tb_log::info($sformatf("STATUS of context 0 read %0d times as %0d %s", reads, busy, when
+                       ));
+    endtask
+
+    // Poll STATUS from the cycle memory went quiet until it reads 0
+    task expect_clear(string after);
+      longint unsigned start;
+      bit [31:0] data = 32'h1;
+      bit quiet = 0;
+      while (!quiet) begin
+        @(posedge vif.clk);
+        quiet = 1;
+        foreach (ports[p]) if (!ports[p].idle()) quiet = 0;
+      end
+      start = sph_tb_log::cycle;
+      while (data[0]) begin
+        apb.read(ctx_reg(0, RegStatus), data);
+        if (sph_tb_log::cycle - start > ClearBound)
+          sph_tb_log::fail(
+              $sformatf("STATUS still busy %0d cycles after %s", sph_tb_log::cycle - start, after));
+      end
+      sph_tb_log::info($sformatf(
+                       "STATUS clear %0d cycles after %s", sph_tb_log::cycle - start, after));
+      expect_status(0, 2, {"after ", after});
+    endtask
+
+    virtual task body();
+      bit seen;
+      expect_status(0, 1, "before any instruction");
+
+      // Committed store behind a held B
+      ports[port_of(area_s)].hold_line(area_s, 1);
+      start_cores();
+      do begin
+        @(posedge vif.clk);
+        seen = cores[0].done() && held(area_s, 1) > 0;
+      end while (!seen && sph_tb_log::cycle < 40000);
+      if (!seen)
+        sph_tb_log::fail($sformatf("store not committed with its B held: %s", outstanding()));
+      expect_status(1, 8, "with the store committed and its B held");
+      ports[port_of(area_s)].release_line(area_s, 1);
+      expect_clear("the last B");
+
+      // Early reads dropped by a flush
+      ports[port_of(area_c)].hold_line(area_c, 0);
+      ports[port_of(area_d)].hold_line(area_d, 0);
+      add_flush_program();
+      do begin
+        @(posedge vif.clk);
+        seen = held(area_c, 0) > 0 && held(area_d, 0) > 0;
+      end while (!seen && sph_tb_log::cycle < 80000);
+      if (!seen) sph_tb_log::fail($sformatf("reads of C and D not both held: %s", outstanding()));
+      expect_status(1, 2, "with reads of C and D held");
+      ports[port_of(area_c)].release_line(area_c, 0);
+      while (!cores[0].resp_cycle.exists(trap_index)) @(posedge vif.clk);
+      if (held(area_d, 0) == 0) sph_tb_log::fail("the read of D returned before the flush");
+      expect_status(1, 8, "with the flushed read of D held");
+      ports[port_of(area_d)].release_line(area_d, 0);
+      expect_clear("the dropped read");
+      resume_ok = 1;
+      wait_cores();
+    endtask
+  endclass
+
   // Test names
   function automatic sph_tb_test sph_tests_create(string name, virtual sph_tb_if vif);
     sph_test_perf_throughput throughput;
@@ -1377,6 +1661,8 @@ package sph_tests_iso_pkg;
     sph_test_iso_flush_chain flush_chain;
     sph_test_iso_flush_drain flush_drain;
     sph_test_iso_reset_load reset_load;
+    sph_test_iso_window_move window_move;
+    sph_test_iso_mem_busy mem_busy;
     case (name)
       "perf_throughput": begin
         throughput = new(name, vif);
@@ -1425,6 +1711,14 @@ package sph_tests_iso_pkg;
       "iso_reset_under_load": begin
         reset_load = new(name, vif);
         return reset_load;
+      end
+      "iso_window_move": begin
+        window_move = new(name, vif);
+        return window_move;
+      end
+      "iso_mem_busy": begin
+        mem_busy = new(name, vif);
+        return mem_busy;
       end
       default: return null;
     endcase
