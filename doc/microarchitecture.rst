@@ -789,6 +789,10 @@ whether its read is still on AXI or has returned. The data of a dropped
 tracker is discarded, and the tracker is freed when it reaches the head of
 its context's delivery order, after its R has arrived. No epoch is compared
 at R, because the number of flushes during one read has no bound.
+Because a dropped tracker outlives the memory-order entry of its load, the
+context's busy status (STATUS in the interface guide) is the OR of a
+non-empty memory-order queue and any read tracker the context holds on
+either port.
 
 A strided load's elements are sent to the sorter in aligned groups of 16
 element numbers of one micro-op. One single-beat read serves every element
