@@ -528,10 +528,11 @@ STATUS bit 0 (busy) is set while the context has memory work in flight:
 * a read burst whose R beats have not all returned, including reads of a
   flushed context that the block drops.
 
-The bit lags this state by one cycle and clears within 16 cycles of the
-response that ends the last such work. Before you reuse memory that only the
-old window covered, for example to give it to another context, write
-WIN_BOUND_HI and then wait until a later STATUS read returns busy clear. A
-running context sets the bit again with new work, which is checked against
-the new window, so you can also clear CTRL enable first and then wait for the
-bit to clear.
+The bit follows this state one cycle late. When the last of this work is a
+committed store or a dropped read, the bit clears within 16 cycles of its
+last B response or R beat. Before you reuse memory that only the old window
+covered, for example to give it to another context, write WIN_BOUND_HI and
+then wait until a later STATUS read returns busy clear. A running context
+sets the bit again with every new load or store, even though that work is
+checked against the new window, so for a context that keeps running you
+clear CTRL enable first and then wait for the bit to clear.
