@@ -54,7 +54,7 @@ module sph_ctu_rob
     logic vill;
     vl_t vl;
     logic vstart_write;
-    vl_t vstart_next;
+    vstart_t vstart_next;
     logic has_scalar;
     logic [ElemOpsW-1:0] elem_ops;
   } rob_info_t;
@@ -68,7 +68,7 @@ module sph_ctu_rob
     logic trap;
     logic mem_fault;
     cause_t cause;
-    elem_t vstart;
+    vstart_t vstart;
     xlen_t scalar;
   } rob_state_t;
 
@@ -107,16 +107,16 @@ module sph_ctu_rob
   logic trap_pend_q;
   logic [CoreTagW-1:0] trap_tag_q;
   cause_t trap_cause_q;
-  elem_t trap_vstart_q;
+  vstart_t trap_vstart_q;
 
   // Committed configuration
   vtype_t vtype_q;
   logic vill_q;
   vl_t vl_q;
   logic vset_en;
-  vl_t vstart_q;
+  vstart_t vstart_q;
   logic vstart_en;
-  vl_t flush_vstart;
+  vstart_t flush_vstart;
 
   // Response accrual
   fflags_t fflags_acc_q;
@@ -325,7 +325,7 @@ module sph_ctu_rob
   end
 
   // An illegal instruction leaves vstart as the last CSR write or trap set it
-  assign flush_vstart = trap_pend_q ? vl_t'(trap_vstart_q) : vstart_q;
+  assign flush_vstart = trap_pend_q ? trap_vstart_q : vstart_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -374,12 +374,12 @@ module sph_ctu_rob
       resp_new.tag    = trap_tag_q;
       resp_new.trap   = 1'b1;
       resp_new.cause  = trap_cause_q;
-      resp_new.vstart = vl_t'(trap_vstart_q);
+      resp_new.vstart = trap_vstart_q;
       resp_new.fflags = fflags_acc_q;
     end else if (head_state.trap) begin
       resp_new.trap   = 1'b1;
       resp_new.cause  = head_state.cause;
-      resp_new.vstart = vl_t'(head_state.vstart);
+      resp_new.vstart = head_state.vstart;
       resp_new.fflags = fflags_acc_q;
     end else begin
       resp_new.scalar = head_state.scalar;

@@ -25,7 +25,7 @@ module sph_issue_ctx
     input vtype_t flush_vtype_i,
     input logic   flush_vill_i,
     input vl_t    flush_vl_i,
-    input vl_t    flush_vstart_i,
+    input vstart_t flush_vstart_i,
 
     // Memory descriptor
     output logic      desc_valid_o,
@@ -51,7 +51,7 @@ module sph_issue_ctx
   vtype_t vtype_q;
   logic vill_q;
   vl_t vl_q;
-  vl_t vstart_q;
+  vstart_t vstart_q;
   logic trap_wait_q;
   logic fof_wait_q;
   logic fof_end;
@@ -66,7 +66,7 @@ module sph_issue_ctx
   logic dec_vset_vill;
   vl_t dec_vset_vl;
   logic dec_vstart_we;
-  vl_t dec_vstart;
+  vstart_t dec_vstart;
 
   sph_issue_decode u_decode (
       .issue_i     (core_issue_i),
@@ -112,7 +112,7 @@ module sph_issue_ctx
   logic vill_d;
   vl_t vl_d;
   logic vstart_en;
-  vl_t vstart_d;
+  vstart_t vstart_d;
 
   always_comb begin
     state_en = flush_i || (accept && dec_vset) || fof_end;
@@ -317,12 +317,12 @@ module sph_issue_ctx
       reg_base  = vl_t'(uop_idx) << ElemShift;
       reg_elems = vl_t'(MaxElemsPerReg);
     end
-    if (head.vstart <= reg_base) begin
+    if (head.vstart <= vstart_t'(reg_base)) begin
       body_start = '0;
-    end else if ((head.vstart - reg_base) >= reg_elems) begin
+    end else if ((head.vstart - vstart_t'(reg_base)) >= vstart_t'(reg_elems)) begin
       body_start = reg_elem_t'(reg_elems);
     end else begin
-      body_start = reg_elem_t'(head.vstart - reg_base);
+      body_start = reg_elem_t'(head.vstart - vstart_t'(reg_base));
     end
     if (head.vl <= reg_base) begin
       body_end = '0;

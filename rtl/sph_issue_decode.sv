@@ -11,7 +11,7 @@ module sph_issue_decode
     input vtype_t vtype_i,
     input logic   vill_i,
     input vl_t    vl_i,
-    input vl_t    vstart_i,
+    input vstart_t vstart_i,
 
     input moq_idx_t moq_i,
 
@@ -27,7 +27,7 @@ module sph_issue_decode
     output logic   vset_vill_o,
     output vl_t    vset_vl_o,
     output logic   vstart_we_o,
-    output vl_t    vstart_o
+    output vstart_t vstart_o
 );
 
   // Major opcodes
@@ -836,7 +836,7 @@ module sph_issue_decode
   xlen_t csr_source;
   xlen_t csr_old;
   logic csr_legal;
-  vl_t csr_vstart;
+  vstart_t csr_vstart;
 
   assign csr_hit = (opcode == OpcodeSystem) && (funct3[1:0] != 2'b00);
   assign csr_num = insn[31:20];
@@ -870,9 +870,9 @@ module sph_issue_decode
 
   always_comb begin
     unique case (funct3[1:0])
-      2'b10:   csr_vstart = vl_t'(csr_old | csr_source);
-      2'b11:   csr_vstart = vl_t'(csr_old & ~csr_source);
-      default: csr_vstart = vl_t'(csr_source);
+      2'b10:   csr_vstart = vstart_t'(csr_old | csr_source);
+      2'b11:   csr_vstart = vstart_t'(csr_old & ~csr_source);
+      default: csr_vstart = vstart_t'(csr_source);
     endcase
   end
 
@@ -889,7 +889,7 @@ module sph_issue_decode
   logic [2:0] uop_first;
   logic [2:0] uop_last;
 
-  vl_t eff_vstart;
+  vstart_t eff_vstart;
 
   assign elem64 = (mem_legal && !mem_indexed) ? mem_eew64 : sew64;
   assign eff_vl = (mem_legal && (mem_whole || whole_store)) ? whole_vl
@@ -898,7 +898,7 @@ module sph_issue_decode
   // A whole-register store moves words, so its vstart is cut to a word here. The drain takes
   // the low bits from the descriptor's stride.
   assign eff_vstart = whole_store_legal ? (vstart_i >> 2) : vstart_i;
-  assign body_empty = (eff_vstart >= eff_vl);
+  assign body_empty = (eff_vstart >= vstart_t'(eff_vl));
   assign vl_last = eff_vl - vl_t'(1);
   assign uop_first = elem64 ? eff_vstart[ElemShift-1+:3] : eff_vstart[ElemShift+:3];
   assign uop_last = elem64 ? vl_last[ElemShift-1+:3] : vl_last[ElemShift+:3];
@@ -917,8 +917,8 @@ module sph_issue_decode
 
   assign mvsx_vl = (vl_i != '0) ? vl_t'(1) : '0;
   assign mvnr_vl = (sew64 ? vl_t'(MaxElemsPerReg / 2) : vl_t'(MaxElemsPerReg)) << mvnr_log;
-  assign mvsx_empty = (vstart_i >= mvsx_vl);
-  assign mvnr_empty = (vstart_i >= mvnr_vl);
+  assign mvsx_empty = (vstart_i >= vstart_t'(mvsx_vl));
+  assign mvnr_empty = (vstart_i >= vstart_t'(mvnr_vl));
   assign mvnr_last = 3'((4'd1 << mvnr_log) - 4'd1);
 
   // Build the queue entry
@@ -1008,7 +1008,7 @@ module sph_issue_decode
       entry_o.fu = FuAlu;
       entry_o.vs1_valid = 1'b1;
       entry_o.vs2_valid = 1'b1;
-      entry_o.scalar = XlenW'({vstart_i, vl_i});
+      entry_o.scalar = XlenW'({vl_t'(vstart_i), vl_i});
       entry_o.uop_first = '0;
       entry_o.uop_last = '0;
     end else if (gather_sel) begin
@@ -1116,7 +1116,7 @@ module sph_issue_decode
       // before the window check
       if (!mem_strided && !mem_indexed) desc_o.stride = mem_eew64 ? XlenW'(8) : XlenW'(4);
       desc_o.vl = eff_vl;
-      desc_o.vstart = eff_vstart;
+      desc_o.vstart = vl_t'(eff_vstart);
       desc_o.nregs = 4'(4'd1 << ((mem_whole || whole_store) ? whole_log
           : (mask_legal ? 2'd0 : mem_emul_log)));
       desc_o.early = mem_load && !mem_indexed && vm;
@@ -1129,7 +1129,7 @@ module sph_issue_decode
       end
       if (mask_legal && mem_load) begin
         desc_o.vl = mask_words;
-        desc_o.vstart = vstart_i >> 2;
+        desc_o.vstart = vl_t'(vstart_i >> 2);
       end
       desc_o.fof = mem_fof;
     end

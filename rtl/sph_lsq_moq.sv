@@ -397,12 +397,12 @@ module sph_lsq_moq
 
   // Report a fault of a word-run EEW 8 access at its first byte
   // The first word of the body may start at a byte vstart, which the stride holds.
-  elem_t wk_fault_byte;
+  vstart_t wk_fault_byte;
   always_comb begin
-    wk_fault_byte = elem_t'(wk_fault_elem);
+    wk_fault_byte = vstart_t'(wk_fault_elem);
     if (word_run(wk_desc.mode, wk_desc.store)) begin
-      wk_fault_byte = (wk_fault_elem == wk_desc.vstart) ? elem_t'(wk_desc.stride)
-          : elem_t'(wk_fault_elem << 2);
+      wk_fault_byte = (wk_fault_elem == wk_desc.vstart) ? vstart_t'(wk_desc.stride)
+          : vstart_t'(wk_fault_elem) << 2;
     end
   end
 

@@ -628,7 +628,7 @@ package sph_ref_pkg;
         2'b10:   written = ctx_vstart[ctx] | source;
         default: written = ctx_vstart[ctx] & ~source;
       endcase
-      ctx_vstart[ctx] = int'(written & longint'(VlMax - 1));
+      ctx_vstart[ctx] = int'(written & longint'(Vlen - 1));
       return result;
     endfunction
 
