@@ -377,7 +377,6 @@ module sph_lsq
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .ctx_i        (ctx_t'(c)),
-        .cfg_i        (cfg_all_ctx_i[c]),
         .epoch_i      (ctu_all_epoch_i[c]),
         .flush_i      (ctx_flush[c]),
         .slot_valid_i (st_head_valid[c]),

@@ -8,10 +8,9 @@ module sph_lsq_drain
     input logic clk_i,
     input logic rst_ni,
 
-    input ctx_t     ctx_i,
-    input ctx_cfg_t cfg_i,
-    input epoch_t   epoch_i,
-    input logic     flush_i,
+    input ctx_t   ctx_i,
+    input epoch_t epoch_i,
+    input logic   flush_i,
 
     // Committed micro-ops
     input  logic     slot_valid_i,
@@ -342,18 +341,15 @@ module sph_lsq_drain
     end
   end
 
-  // Keep elements inside the window
-  // Faulting elements trap before commit, so this only guards the window against a
-  // configuration change between commit and drain.
+  // Keep aligned elements
+  // Every live element passed the window check before commit, so the window is not read
+  // here. A bound lowered between the check and the drain must not drop elements.
   logic [SorterWidth-1:0] elem_ok;
   always_comb begin
-    addr_t last_start;
-    last_start = cfg_i.win_bound - (addr_t'(1) << size_log);
     for (int j = 0; j < SorterWidth; j++) begin
       logic aligned;
       aligned = (size_log == 2'd3) ? (addr_q[j][2:0] == '0) : (addr_q[j][1:0] == '0);
-      elem_ok[j] = pre_valid_q[j] && aligned && (addr_q[j] >= cfg_i.win_base)
-          && (addr_q[j] <= last_start) && (cfg_i.win_bound >= cfg_i.win_base);
+      elem_ok[j] = pre_valid_q[j] && aligned;
     end
   end
 
@@ -783,6 +779,6 @@ module sph_lsq_drain
 
   // Fields that the drain does not read
   logic unused_fields;
-  assign unused_fields = ^{srt_i, desc_i, slot_i, slot_q.indexed, cfg_i};
+  assign unused_fields = ^{srt_i, desc_i, slot_i, slot_q.indexed};
 
 endmodule

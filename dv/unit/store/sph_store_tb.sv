@@ -141,7 +141,6 @@ module sph_store_tb;
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .ctx_i        ('0),
-      .cfg_i        (cfg[0]),
       .epoch_i      (epoch[0]),
       .flush_i      (1'b0),
       .slot_valid_i (head_valid[0]),
