@@ -349,10 +349,174 @@ package sph_tests_fault_pkg;
     endtask
   endclass
 
+  // Whole-register stores faulting at bytes past the largest SEW 32 element index, resumed
+  class sph_test_whole_store_vstart extends sph_mem_fault_test;
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    virtual function void build();
+      longint unsigned base = ctx_base(0);
+      longint unsigned first = take_out(0, group_bytes(8));
+      longint unsigned second = take_out(0, group_bytes(4));
+      longint unsigned first_fault = group_bytes(8) * 3 / 4 - 72;
+      longint unsigned second_fault = group_bytes(4) * 3 / 4 + 4;
+      use_ctx(0, base, first + first_fault);
+      set_latency(40, 160, 60, 300);
+      cores[0].max_shadow = 6;
+      cores[0].min_shadow = 3;
+      preload_bytes(first, group_bytes(8));
+      preload_bytes(second, group_bytes(4));
+      add_register_init(0);
+
+      // Fault in the top register of v8, then resume once the bound covers it
+      sph_tb_log::info($sformatf(
+                       "vs8r.v v8 faulting at byte %0d of %0d, vs4r.v v20 at byte %0d of %0d",
+                       first_fault,
+                       group_bytes(
+                           8
+                       ),
+                       second_fault,
+                       group_bytes(
+                           4
+                       )
+                       ));
+      add(0, rvv::vsetvli(5, 10, 32, 1), 3);
+      add(0, rvv::vsr(8, 8, 11), first);
+      plan(CauseStoreAccess, first_fault, 0, second + second_fault, 1);
+
+      // Younger work decoded before the trap, run again after the resume
+      add(0, rvv::vadd_vv(16, 8, 8), 0);
+      add(0, rvv::vsr(4, 20, 11), second);
+      plan(CauseStoreAccess, second_fault, 0, base + WinSize, 1);
+      add(0, rvv::vsr(1, 16, 11), take_out(0, group_bytes(1)));
+      add_dump(0, base + WinSize - dump_bytes() - 64'h1000);
+    endfunction
+  endclass
+
+  // Stores that passed the window check and drain after an APB write lowered the bound
+  class sph_test_store_window_lowered extends sph_mem_test;
+    localparam int StallLimit = 20000;
+    localparam longint unsigned DumpArea = 64'h2_0000;
+    localparam longint unsigned BlockArea = 64'h4_0000;
+    localparam longint unsigned LowBound = 64'h8_0000;
+    localparam longint unsigned Step = 1024;
+
+    int last_load;
+    int last_store;
+    longint unsigned above = 0;
+
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    // Count the elements of a store that fall at or past the lowered bound
+    function void note(string form, longint unsigned addrs[$]);
+      longint unsigned count = 0;
+      foreach (addrs[i]) if (addrs[i] >= ctx_base(0) + LowBound) count++;
+      above += count;
+      sph_tb_log::info(
+          $sformatf(
+          "%s: %0d elements, %0d of them past the lowered bound", form, addrs.size(), count));
+    endfunction
+
+    virtual function void build();
+      longint unsigned base = ctx_base(0);
+      longint unsigned bound = base + LowBound;
+      longint unsigned count = vlmax(64, 1);
+      longint unsigned half = count / 2;
+      longint unsigned dest = bound - half * Step;
+      longint unsigned offsets[$];
+      longint unsigned addrs[$];
+      longint unsigned slots[$];
+      use_ctx(0, base, base + WinSize);
+      set_latency(40, 120);
+      add_register_init(0);
+
+      // Indexed elements on one residue of the step, strided on another and the unit-stride
+      // store across the bound, so that no two stores share a byte
+      for (longint unsigned i = 0; i < count; i++) slots.push_back(i);
+      for (int i = int'(count) - 1; i > 0; i--) begin
+        int j = $urandom_range(i, 0);
+        longint unsigned swap = slots[i];
+        slots[i] = slots[j];
+        slots[j] = swap;
+      end
+      foreach (slots[i]) offsets.push_back(slots[i] * Step + 392);
+      add_index_load(0, IndexReg, 64, offsets);
+      last_load = cores[0].prog.size() - 1;
+
+      // Blocker whose elements are one burst each, which keeps the drain busy while memory stalls
+      add(0, rvv::vsetvli(5, 10, 64, 1), count);
+      add(0, rvv::vsse(64, DataReg, 11, 12), base + BlockArea, 512);
+
+      foreach (offsets[i]) addrs.push_back(dest + offsets[i]);
+      note("vsuxei64", addrs);
+      add(0, rvv::vsuxei(64, StoreReg, 11, IndexReg), dest);
+
+      addrs.delete();
+      for (longint unsigned i = 0; i < count; i++) addrs.push_back(dest + i * Step + 520);
+      note("vsse64", addrs);
+      add(0, rvv::vsse(64, StoreReg + 1, 11, 12), dest + 520, Step);
+
+      addrs.delete();
+      for (longint unsigned i = 0; i < count; i++) addrs.push_back(bound - half * 8 + i * 8);
+      note("vse64", addrs);
+      add(0, rvv::vse(64, StoreReg + 2, 11), bound - half * 8);
+      last_store = cores[0].prog.size() - 1;
+      add_dump(0, base + DumpArea);
+    endfunction
+
+    task wait_response(int index, string what);
+      int waited = 0;
+      while (!cores[0].resp_cycle.exists(
+          index
+      )) begin
+        @(posedge vif.clk);
+        waited++;
+        if (waited > StallLimit)
+          sph_tb_log::fail(
+              $sformatf("no response to %s within %0d cycles: %s", what, StallLimit, outstanding()
+              ));
+      end
+    endtask
+
+    virtual task body();
+      int ready[$];
+      bit [31:0] status;
+      start_cores();
+
+      // Stop every channel once the loads are in, so the stores commit and wait for the drain
+      wait_response(last_load, "the index load");
+      foreach (ports[p]) begin
+        ready.push_back(ports[p].ready_pct);
+        ports[p].ready_pct = 0;
+      end
+      sph_tb_log::info("memory stalled after the index load");
+      wait_response(last_store, "the last store");
+      sph_tb_log::info("every store has committed");
+
+      // Lower the bound below the committed stores, then let memory run
+      set_window(0, win_base[0], ctx_base(0) + LowBound);
+      sph_tb_log::info(
+          $sformatf("bound lowered to 0x%0h, %0d elements past it", ctx_base(0) + LowBound, above));
+      foreach (ports[p]) ports[p].ready_pct = ready[p];
+      wait_cores();
+      wait_quiet();
+
+      // Check that the drain raised no store error
+      apb.read(ctx_reg(0, 12'h40), status);
+      if (status != 0) sph_tb_log::fail($sformatf("ERR_STATUS is 0x%0h after the drain", status));
+      sph_tb_log::info("ERR_STATUS clear");
+    endtask
+  endclass
+
   // Test names
   function automatic sph_tb_test sph_tests_create(string name, virtual sph_tb_if vif);
     sph_test_store_window store_window;
     sph_test_load_error_late load_error_late;
+    sph_test_whole_store_vstart whole_store_vstart;
+    sph_test_store_window_lowered store_window_lowered;
     case (name)
       "mem_store_window": begin
         store_window = new(name, vif);
@@ -361,6 +525,14 @@ package sph_tests_fault_pkg;
       "mem_load_error_late": begin
         load_error_late = new(name, vif);
         return load_error_late;
+      end
+      "mem_whole_store_vstart": begin
+        whole_store_vstart = new(name, vif);
+        return whole_store_vstart;
+      end
+      "mem_store_window_lowered": begin
+        store_window_lowered = new(name, vif);
+        return store_window_lowered;
       end
       default: return null;
     endcase
