@@ -303,7 +303,7 @@ drain's port buffers and the write port's copy register, the cross-lane
 pipeline stages, the cross-lane term of the commit bound and the dropped
 writes of flushed lines. The commit bound's arithmetic, the throughput
 loop's store data buffer budget and the write port's tracker check were
-worked through without a fault. Findings 28 and 30 to 32 are open. The
+worked through without a fault. Finding 28 is open. The
 answers to 25, 26, 27 and 29 come from reading the RTL, not from a new
 test.
 
@@ -385,25 +385,33 @@ test.
        build), so the reported vstart is wrong and the store cannot be
        resumed.
      - Moderate, wrong vstart
-     - Not fixed yet. Widen vstart, the ROB's next vstart and the
-       completion response's vstart to 12 bits (10 on the small build).
-     - ``mem_whole_store_fault`` faults below byte 1,024 only.
+     - vstart is log2(VLEN) bits (12 on the large build, 10 on the small
+       build) in decode, the ROB's next and committed vstart, the flush,
+       the completion response and the fault element of ``lsq_done_t``.
+     - ``mem_whole_store_vstart``, a ``vs8r.v`` faulting at byte 3,000 and
+       a ``vs4r.v`` at byte 1,540 on the large build, both resumed from
+       vstart.
    * - 31
      - A ``vsuxei64`` passes its window check, then an APB write lowers the
        window bound before the store drains. The drain drops the elements
        now outside the window without an error, while a ``vse64`` in the
        same position writes past the new bound.
      - Moderate, stated rule
-     - Not fixed yet. Either check stores before commit only, or check every
-       store kind again in the drain and raise the imprecise store error,
-       and state the rule in the interface guide.
-     - Not covered.
+     - Stores are checked before commit only. The drain no longer reads the
+       window and writes every element that passed, and the interface guide
+       (section "Registers") and the memory ordering guide state the rule.
+     - ``mem_store_window_lowered``, which lowers the bound by APB after a
+       ``vsuxei64``, a ``vsse64`` and a ``vse64`` have committed and before
+       they drain.
    * - 32
      - The rename and RS select bounds let each other context spend a full
        refill before the victim, while the cross-lane term allows one more
        grant each. Counted the same way, the masked bound is 478 cycles at
        reset values, not 454.
      - Minor, stated bound
-     - Not fixed yet. Restate the cross-lane term with a refill per context,
-       or state that the XLU's arbiter turns after every grant.
-     - ``iso_min_share_xlu`` measures 23 cycles, far inside either bound.
+     - The cross-lane term counts a refill per other context, as the rename
+       and select bounds do, and the guide notes that the arbiter passes the
+       grant round robin after every grant. The masked bound at reset values
+       is 478 cycles.
+     - ``iso_min_share_xlu``, against the restated bound. It measures 23
+       cycles.

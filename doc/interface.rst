@@ -129,7 +129,9 @@ Completion channel
      - 2 illegal instruction, 4 load address misaligned, 5 load access
        fault, 6 store address misaligned, 7 store access fault.
    * - ``vstart``
-     - Element at which a memory access trapped. 0 for other traps.
+     - Element at which a memory access trapped, in bytes for ``vs<n>r.v``.
+       0 for other traps. It is log2(VLEN) bits wide (12 on the large build,
+       10 on the small build).
    * - ``scalar``
      - Result of ``vmv.x.s``, ``vfmv.f.s``, ``vcpop.m``, ``vfirst.m`` and of
        a vector CSR read. 0 otherwise.
@@ -194,7 +196,8 @@ Vector CSRs
 ``csrrw``, ``csrrs``, ``csrrc`` and their immediate forms naming ``vstart``
 (0x008), ``vl`` (0xC20), ``vtype`` (0xC21) and ``vlenb`` (0xC22) are sent on
 the issue channel. The old value returns in ``scalar``. Only ``vstart`` is
-writable. The fixed-point CSRs ``vxsat``, ``vxrm`` and ``vcsr`` are not
+writable, and it keeps the low log2(VLEN) bits of the written value, enough
+for any byte of a whole-register group. The fixed-point CSRs ``vxsat``, ``vxrm`` and ``vcsr`` are not
 implemented and trap as illegal instructions. Writes to read-only CSRs trap
 as illegal instructions.
 
@@ -316,17 +319,21 @@ cross-lane unit and ``S`` the selection of its four rows in a bank:
 * ``R = N - 1 + sum over c != v of C[c]``. ``C[c]`` is the rename credit of
   context ``c``, at most ``max(B[c], 4 w[c]) + 4 w[c]`` while context ``c``
   claims no shared pool, and at most 1023 in any case.
-* ``X = 0`` for an unmasked micro-op. For a masked one,
-  ``X = 2 G + 6`` with ``G = N + sum over c != v of max(B[c], 4 w[c])``.
+* ``X = 0`` for an unmasked micro-op. For a masked one, ``X = 2 G + 6``
+  with ``G = N + sum over c != v of (max(B[c], 4 w[c]) + 4 w[c])``.
 * ``S = 4 N + sum over c != v of (max(B[c], 4 w[c]) + 4 w[c])``, plus any
   cycles in which the lane group refuses a step.
 
 ``G`` counts the read grants of the cross-lane unit up to and including the
 mask read of ``v``. That unit grants one row read a cycle by weighted deficit
 with a cost of one row, and no context waits there on a shared pool, so the
-credit of a context never exceeds ``max(B[c], 4 w[c])``. Before ``v`` is
-granted, every other context spends at most that credit, and after the next
-refill each gets at most one more grant in turn. Each grant is counted as two
+credit of a context never exceeds ``max(B[c], 4 w[c])``. The unit refills
+only when no requester has credit, and it passes the grant round robin among
+the requesters with credit after every grant. Before ``v`` is granted, every
+other context spends at most the credit it held, and then at most its refill
+of ``4 w[c]``. The rename and select bounds count the other contexts in the
+same way. The round robin in fact lets each of them take only one grant of
+its refill before ``v``, so ``G`` is not tight. Each grant is counted as two
 cycles to cover a copy write or a load write that holds the lane groups for a
 cycle between two reads. The job offers its mask read within 2 cycles of
 dispatch, and the bits reach the RS banks 4 cycles after the grant, which
@@ -335,10 +342,10 @@ gives the 6. Longer refusals by the lane groups add to ``X`` as they add to
 
 With the reset values (weight 1, burst credit 32) and three other contexts,
 ``R`` is at most 111 and ``S`` at most 124, so ``T`` is at most 248 cycles for
-an unmasked micro-op. ``G`` is then 100 and ``X`` 206, so a masked micro-op
-commits within 454 cycles. If every other context has waited long on a shared
+an unmasked micro-op. ``G`` is then 112 and ``X`` 230, so a masked micro-op
+commits within 478 cycles. If every other context has waited long on a shared
 pool, ``R`` grows to at most 3072, and ``T`` to at most 3209 unmasked and
-3415 masked. A load or store adds the tracker arbitration of its port, which
+3439 masked. A load or store adds the tracker arbitration of its port, which
 uses the same rule with a cost of one beat, and the latency of the memory.
 No interleaving of the other contexts can take a resource inside ``v``'s
 minimums. The bound follows from the arbiters. The formal proof of the
@@ -501,6 +508,11 @@ A changed weight, burst credit, minimum or cap never cancels work in flight.
 It applies to allocations at most two cycles after the access completes.
 A context already above a new limit allocates no more until it is below it,
 and its entries are freed as its micro-ops issue and commit.
-Changing a window while the context has memory work in flight is allowed, and
-each element is checked against the window in force when its address is
-generated.
+Changing a window while the context has memory work in flight is allowed. A
+load element is checked against the window in force when its address is
+generated, and a store element against the window in force when its store's
+check before commit reaches it. Every store is checked once. A store that has
+committed writes exactly the elements that passed the check, even where the
+window no longer covers them when the store drains, and this raises no store
+error. If a store must stay inside the smaller window, write the window before
+the store is issued.

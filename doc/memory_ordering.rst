@@ -539,6 +539,12 @@ vstart at the element. Its drain writes only the elements below the fault,
 and the younger micro-ops are flushed with their slots, so no element at or
 above the fault is written.
 
+This check is the only one. The drain writes every active element below the
+fault and does not read the window again, so a bound lowered after the check
+neither drops an element nor raises an error. A window write therefore
+applies to the store elements whose check starts after it, as it applies to
+the load elements whose address is generated after it.
+
 Drain
 ~~~~~
 
@@ -559,9 +565,7 @@ and burst credit), one row a cycle.
 * Strided and indexed stores form groups of 16 aligned element numbers. The
   drain reads the group's data rows and index rows, adds the base to each
   index (or steps the strided addresses by 16 times the stride), drops
-  masked-off elements and elements outside the window (which only a window
-  change after commit can leave there), and sends the group
-  to the sorter in store mode. For each line of the sorted group it builds
+  masked-off elements, and sends the group to the sorter in store mode. For each line of the sorted group it builds
   one single-beat burst from the line's members, so duplicate addresses
   keep the highest element.
 * A burst without any strobe is not sent, and a group without any element is
@@ -628,10 +632,7 @@ Known limits
 A ``vs<n>r.v`` and a ``vlm.v`` are checked against the window per 32-bit
 word from their address. Where the window's base or bound does not fall on
 such a word, the access traps at the first byte of the word that crosses
-it, although the bytes below the edge lie inside the window. A fault at a
-byte past the largest element index of the build (1,023 large, 255 small)
-cannot be reported in vstart, which only a ``vs4r.v`` or ``vs8r.v`` can
-reach.
+it, although the bytes below the edge lie inside the window.
 
 Store path tests
 ~~~~~~~~~~~~~~~~

@@ -531,6 +531,19 @@ A transfer step reads row ``row`` of ``src`` and sends it on ``lg_lsq_xfer``
 (``xfer_data_t``), with ``ctx``, ``rob``, ``kind`` and ``last`` copied. The
 LSQ always accepts transfer data.
 
+The index rows of an indexed load fill an index slot of their context in the
+LSQ. Every RS bank keeps its own count of each context's free slots, which
+starts at ``IdxJobSlots``. A bank takes one slot when it sends the first
+index step of a micro-op, and sends no first step while the count is 0.
+``lsq_rs_idx_free[c]`` is high for one cycle for each slot that the LSQ
+frees, and every bank adds one for each such cycle. A slot is freed once the
+index reader has used every index of its micro-op and every lane group has
+sent the micro-op's last index row, and the slots of a context are freed in
+the order in which they were filled. A flush of the context sets every
+bank's count back to ``IdxJobSlots``, and the LSQ empties the context's slots
+in the same cycle without raising ``lsq_rs_idx_free``. Index rows of stores
+take no slot.
+
 Load data reaches the VRF on ``lsq_lg_wr`` (``vrf_wr_t``), one row slice per
 cycle per lane group, with a valid/ready handshake. A write of a context
 that is being flushed, or of an older epoch, can be withdrawn before it is
@@ -585,6 +598,13 @@ The flush of a memory fault carries the faulting element, and the flush of an
 illegal instruction carries the committed copy, so decode resumes with the
 vstart that the last CSR write left. Either way the committed copy takes the
 flushed value.
+
+vstart is ``vstart_t`` (``VstartW``, log2 of VLEN) wherever it is carried:
+decode's copy, ``vstart_next``, the committed copy, ``ctu_all_flush``, the
+completion response and the fault element of ``lsq_done_t``. A ``vs8r.v``
+counts it in bytes up to VLEN - 1. Memory descriptors keep ``vl_t`` element
+indices, because decode sends no descriptor with an empty body, so their
+vstart is below vl.
 
 The micro-ops of a fault-only-first load carry ``fof`` in their ROB
 entries and send no completion response, not even the ``last`` one. The

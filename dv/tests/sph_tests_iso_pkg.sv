@@ -841,7 +841,7 @@ package sph_tests_iso_pkg;
         longint unsigned held = BurstCredit > 4 * weight[c] ? BurstCredit : 4 * weight[c];
         rename_wait += held + 4 * weight[c];
         select_wait += held + 4 * weight[c];
-        xlu_grants += held;
+        xlu_grants += held + 4 * weight[c];
       end
       return rename_wait + 1 + (masked ? 2 * xlu_grants + XluMaskLatency : 0) + select_wait +
           LaneLatency + 2;
