@@ -64,7 +64,7 @@ module sph_isc
 
   // Advance every stage together when the output is free
   assign out_live = out_valid_q && (out_q.epoch == ctu_all_epoch_i[out_q.ctx]);
-  assign advance  = !out_live || lsq_isc_ready_i;
+  assign advance  = run_q && (!out_live || lsq_isc_ready_i);
 
   // Drop a flushed context's groups in place, even while stalled
   always_comb begin
@@ -72,13 +72,13 @@ module sph_isc
     flushed[ctu_all_flush_i.ctx] = ctu_all_flush_i.valid;
   end
 
-  assign isc_lsq_ready_o = advance && run_q;
+  assign isc_lsq_ready_o = advance;
   assign isc_lsq_valid_o = out_live;
   assign isc_lsq_o = out_q;
 
   // Sort layers
   assign sort_d[0] = lsq_isc_i;
-  assign sort_valid_d[0] = advance ? (lsq_isc_valid_i && run_q && !flushed[lsq_isc_i.ctx])
+  assign sort_valid_d[0] = advance ? (lsq_isc_valid_i && !flushed[lsq_isc_i.ctx])
                                    : (sort_valid_q[0] && !flushed[sort_q[0].ctx]);
 
   for (genvar level = 1; level <= SortLevels; level++) begin : gen_level
