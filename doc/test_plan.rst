@@ -153,6 +153,18 @@ Directed tests
        B responses slow. The bytes below the bound are written, and after
        the bound moves the store resumes from the byte vstart. Then a
        ``vs4r.v`` with vstart 6 faults at byte 6 and is skipped
+   * - ``mem_whole_store_vstart``
+     - ``vs8r.v`` faulting at byte 3 x VLEN / 4 - 72 (3,000 on the large
+       build) and ``vs4r.v`` at byte 3 x VLEN / 8 + 4 (1,540), both past the
+       largest SEW 32 element index on the large build. The response must
+       carry the byte as vstart, and each store resumes from it once the
+       bound moves
+   * - ``mem_store_window_lowered``
+     - A ``vsuxei64``, a ``vsse64`` and a ``vse64`` at LMUL 1, half of whose
+       elements lie past a later bound, commit while memory is stalled
+       behind a strided store of one burst per element. The bound is then
+       lowered by APB before they drain. Every element must be written and
+       ERR_STATUS must stay clear. Seeds 1 and 2
    * - ``load_merge_policies``
      - Loads whose vl or vstart falls inside a row, and masked loads, at
        SEW 32 and 64 under the undisturbed and the agnostic tail and mask
