@@ -51,10 +51,20 @@ module sph_isc
   logic out_live;
 
   logic [NumCtx-1:0] flushed;
+  logic run_q;
+
+  // Hold the input closed until the first edge after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else if (!run_q) begin
+      run_q <= 1'b1;
+    end
+  end
 
   // Advance every stage together when the output is free
   assign out_live = out_valid_q && (out_q.epoch == ctu_all_epoch_i[out_q.ctx]);
-  assign advance  = !out_live || lsq_isc_ready_i;
+  assign advance  = run_q && (!out_live || lsq_isc_ready_i);
 
   // Drop a flushed context's groups in place, even while stalled
   always_comb begin
