@@ -90,7 +90,7 @@ module sph_lsq
   logic [NumCtx-1:0] ag_fault_mis;
   logic [NumCtx-1:0] ag_cnt_valid;
   uop_idx_t [NumCtx-1:0] ag_cnt_uop;
-  logic [NumCtx-1:0][2:0] ag_cnt_beats;
+  row_cnt_t [NumCtx-1:0] ag_cnt_rows;
   logic [NumCtx-1:0][NumPorts-1:0] req_valid;
   rd_req_t [NumCtx-1:0] req;
   logic [NumCtx-1:0][NumPorts-1:0] req_ready;
@@ -101,7 +101,9 @@ module sph_lsq
   logic [NumCtx-1:0] grp_ready;
   logic [NumCtx-1:0] sort_sent;
   logic [NumCtx-1:0][SortCntW-1:0] sort_held;
-  logic [NumCtx-1:0][2:0] srt_cnt;
+  row_cnt_t [NumCtx-1:0] srt_rows;
+  logic [NumCtx-1:0] srt_pop;
+  row_t [NumCtx-1:0] srt_pop_row;
   moq_idx_t [NumCtx-1:0] srt_cnt_moq;
   uop_idx_t [NumCtx-1:0] srt_cnt_uop;
   logic [NumCtx-1:0][NumPorts-1:0] line_req_valid;
@@ -130,6 +132,7 @@ module sph_lsq
   logic [NumCtx-1:0] idx_mask_ready;
   logic [NumCtx-1:0][MaxElemsPerReg-1:0] idx_mask_bits;
   rob_idx_t [NumCtx-1:0] walk_rob;
+  logic [NumCtx-1:0] walk_mask_ready;
   logic [NumCtx-1:0][MaxElemsPerReg-1:0] walk_mask;
 
   // Indexed groups
@@ -144,6 +147,7 @@ module sph_lsq
   logic [NumCtx-1:0] idx_sent;
   moq_idx_t idx_sent_moq;
   uop_idx_t idx_sent_uop;
+  row_t idx_sent_row;
   logic [NumCtx-1:0] idx_fault;
   moq_idx_t idx_fault_moq;
   vl_t idx_fault_elem;
@@ -264,13 +268,16 @@ module sph_lsq
         .ag_fault_mis_i  (ag_fault_mis[c]),
         .ag_cnt_valid_i  (ag_cnt_valid[c]),
         .ag_cnt_uop_i    (ag_cnt_uop[c]),
-        .ag_cnt_beats_i  (ag_cnt_beats[c]),
-        .srt_cnt_i       (srt_cnt[c]),
+        .ag_cnt_rows_i   (ag_cnt_rows[c]),
+        .srt_rows_i      (srt_rows[c]),
+        .srt_pop_i       (srt_pop[c]),
+        .srt_pop_row_i   (srt_pop_row[c]),
         .srt_cnt_moq_i   (srt_cnt_moq[c]),
         .srt_cnt_uop_i   (srt_cnt_uop[c]),
         .idx_sent_i      (idx_sent[c]),
         .idx_sent_moq_i  (idx_sent_moq),
         .idx_sent_uop_i  (idx_sent_uop),
+        .idx_sent_row_i  (idx_sent_row),
         .idx_fault_i     (idx_fault[c]),
         .idx_fault_moq_i (idx_fault_moq),
         .idx_fault_elem_i(idx_fault_elem),
@@ -295,6 +302,7 @@ module sph_lsq
         .burst_dec_i     (burst_dec[c]),
         .burst_dec_moq_i (burst_dec_moq),
         .wk_rob_o        (walk_rob[c]),
+        .wk_mask_ready_i (walk_mask_ready[c]),
         .wk_mask_i       (walk_mask[c]),
         .rpt_valid_o     (rpt_valid[c]),
         .rpt_post_o      (rpt_post[c]),
@@ -323,6 +331,7 @@ module sph_lsq
         .idx_ready_o  (idx_mask_ready[c]),
         .idx_bits_o   (idx_mask_bits[c]),
         .walk_rob_i   (walk_rob[c]),
+        .walk_ready_o (walk_mask_ready[c]),
         .walk_bits_o  (walk_mask[c])
     );
 
@@ -352,7 +361,7 @@ module sph_lsq
         .ag_fault_mis_o (ag_fault_mis[c]),
         .ag_cnt_valid_o (ag_cnt_valid[c]),
         .ag_cnt_uop_o   (ag_cnt_uop[c]),
-        .ag_cnt_beats_o (ag_cnt_beats[c]),
+        .ag_cnt_rows_o  (ag_cnt_rows[c]),
         .grp_valid_o    (grp_valid[c]),
         .grp_o          (grp[c]),
         .grp_ready_i    (grp_ready[c]),
@@ -510,6 +519,7 @@ module sph_lsq
       .sent_o      (idx_sent),
       .sent_moq_o  (idx_sent_moq),
       .sent_uop_o  (idx_sent_uop),
+      .sent_row_o  (idx_sent_row),
       .fault_o     (idx_fault),
       .fault_moq_o (idx_fault_moq),
       .fault_elem_o(idx_fault_elem),
@@ -533,7 +543,9 @@ module sph_lsq
       .req_valid_o (line_req_valid),
       .req_o       (line_req),
       .req_ready_i (line_req_ready),
-      .cnt_o       (srt_cnt),
+      .cnt_rows_o  (srt_rows),
+      .pop_o       (srt_pop),
+      .pop_row_o   (srt_pop_row),
       .cnt_moq_o   (srt_cnt_moq),
       .cnt_uop_o   (srt_cnt_uop)
   );

@@ -28,15 +28,15 @@ module sph_lsq_agen
     input  logic     [MaxElemsPerReg-1:0] mask_bits_i,
 
     // Progress
-    output moq_ptr_t       ag_ptr_o,
-    output logic           ag_busy_o,
-    output uop_idx_t       ag_uop_o,
-    output logic           ag_fault_o,
-    output vl_t            ag_fault_elem_o,
-    output logic           ag_fault_mis_o,
-    output logic           ag_cnt_valid_o,
-    output uop_idx_t       ag_cnt_uop_o,
-    output logic     [2:0] ag_cnt_beats_o,
+    output moq_ptr_t ag_ptr_o,
+    output logic     ag_busy_o,
+    output uop_idx_t ag_uop_o,
+    output logic     ag_fault_o,
+    output vl_t      ag_fault_elem_o,
+    output logic     ag_fault_mis_o,
+    output logic     ag_cnt_valid_o,
+    output uop_idx_t ag_cnt_uop_o,
+    output row_cnt_t ag_cnt_rows_o,
 
     // Strided groups to the sorter
     output logic                   grp_valid_o,
@@ -252,6 +252,7 @@ module sph_lsq_agen
     req_o.beats_m1 = burst_beats_m1;
     req_o.ofs = ofs_t'($signed(diff) >>> 2);
     req_o.early = !ent_disp_i[idx][uop_q];
+    for (int i = 0; i < 4; i++) req_o.rows[i] = ofs_row(req_o.ofs + ofs_t'(i * LineWords));
     port = (NumPorts > 1) ? PortW'(cur_q[8]) : '0;
   end
 
@@ -282,12 +283,22 @@ module sph_lsq_agen
   assign ag_fault_elem_o = s2_fault_elem;
   assign ag_fault_mis_o = s2_fault_mis;
 
-  // Count one pending line per burst beat and per sorter group
-  // The last line of a sorted group takes over the count of its group, so a micro-op's count
-  // stays above zero from the sorter entry until its last line is written.
+  // Count one pending line per burst beat and per sorter group, by row
+  // A sorted group stays counted under the row of its first element until its last line is
+  // sent, so no row at or above it is posted while its lines are still unknown.
   assign ag_cnt_valid_o = emit || (grp_valid_o && grp_ready_i);
   assign ag_cnt_uop_o = (state_q == AgStride) ? s2_uop_q : uop_q;
-  assign ag_cnt_beats_o = (state_q == AgStride) ? 3'd1 : {1'b0, burst_beats_m1} + 3'd1;
+
+  always_comb begin
+    ag_cnt_rows_o = '0;
+    if (state_q == AgStride) begin
+      ag_cnt_rows_o[group_row(vl_t'(s2_elems_q[0].elem), desc.eew64)] = 3'd1;
+    end else begin
+      for (int i = 0; i < 4; i++) begin
+        if (2'(i) <= burst_beats_m1) ag_cnt_rows_o[req_o.rows[i]] += 3'd1;
+      end
+    end
+  end
 
   // Strided pipeline registers
   always_ff @(posedge clk_i or negedge rst_ni) begin

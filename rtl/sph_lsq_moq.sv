@@ -46,13 +46,16 @@ module sph_lsq_moq
     input  logic                                        ag_fault_mis_i,
     input  logic                                        ag_cnt_valid_i,
     input  uop_idx_t                                    ag_cnt_uop_i,
-    input  logic      [           2:0]                  ag_cnt_beats_i,
-    input  logic      [           2:0]                  srt_cnt_i,
+    input  row_cnt_t                                    ag_cnt_rows_i,
+    input  row_cnt_t                                    srt_rows_i,
+    input  logic                                        srt_pop_i,
+    input  row_t                                        srt_pop_row_i,
     input  moq_idx_t                                    srt_cnt_moq_i,
     input  uop_idx_t                                    srt_cnt_uop_i,
     input  logic                                        idx_sent_i,
     input  moq_idx_t                                    idx_sent_moq_i,
     input  uop_idx_t                                    idx_sent_uop_i,
+    input  row_t                                        idx_sent_row_i,
     input  logic                                        idx_fault_i,
     input  moq_idx_t                                    idx_fault_moq_i,
     input  vl_t                                         idx_fault_elem_i,
@@ -83,6 +86,7 @@ module sph_lsq_moq
 
     // Mask of the micro-op being reported
     output rob_idx_t                      wk_rob_o,
+    input  logic                          wk_mask_ready_i,
     input  logic     [MaxElemsPerReg-1:0] wk_mask_i,
 
     // Reports
@@ -127,7 +131,7 @@ module sph_lsq_moq
   logic [N-1:0][UopsPerInsn-1:0] disp_q;
   rob_idx_t [N-1:0][UopsPerInsn-1:0] rob_q;
   preg_t [N-1:0][UopsPerInsn-1:0] vd_q;
-  logic [N-1:0][UopsPerInsn-1:0][LineCntW-1:0] cnt_q;
+  logic [N-1:0][UopsPerInsn-1:0][RowsPerReg-1:0][RowCntW-1:0] cnt_q;
 
   // Pointers
   moq_ptr_t head_q;
@@ -387,9 +391,15 @@ module sph_lsq_moq
       // A strided store has its window checked by address generation
       wk_uop_ready = sdb_look_ready_i && ((wk_desc.mode != MemStrided) || wk_agen_past);
     end else begin
-      wk_uop_ready = disp_q[wk_idx][wk_uop_q] && wk_agen_past && (cnt_q[wk_idx][wk_uop_q] == '0);
+      wk_uop_ready = disp_q[wk_idx][wk_uop_q] && wk_agen_past && wk_mask_ready_i;
     end
   end
+
+  // Post a row once no line counted at or below it is pending
+  // Rows below were posted with their counts at zero, and address generation has passed the
+  // micro-op, so only the count of this row is read.
+  logic wk_row_clear;
+  assign wk_row_clear = (cnt_q[wk_idx][wk_uop_q][wk_row_q] == '0);
 
   assign wk_rob_o = rob_q[wk_idx][wk_uop_q];
   assign sdb_look_moq_o = wk_idx;
@@ -448,7 +458,7 @@ module sph_lsq_moq
       rpt_valid_o = wk_uop_ready;
       rpt_done_o  = 1'b1;
     end else if (wk_state_q == WkPost) begin
-      rpt_valid_o = 1'b1;
+      rpt_valid_o = wk_row_clear;
       rpt_post_o  = 1'b1;
       rpt_done_o  = (wk_row_q == row_t'(RowsPerReg - 1));
     end
@@ -571,27 +581,32 @@ module sph_lsq_moq
         vd_q[disp_uop_i.moq][disp_uop_i.uop_idx]   <= disp_uop_i.vd;
       end
 
-      // Count lines per micro-op
+      // Count pending lines per micro-op by the lowest row they write
+      // Six bits hold the 32 lines and two sorter groups that one row can wait for.
       for (int j = 0; j < N; j++) begin
         for (int u = 0; u < UopsPerInsn; u++) begin
-          logic [LineCntW-1:0] count;
-          count = cnt_q[j][u];
-          if (ag_cnt_valid_i && ag_ptr_i[MoqW-1:0] == MoqW'(j) && ag_cnt_uop_i == UopW'(u)) begin
-            count = count + LineCntW'(ag_cnt_beats_i);
-          end
-          if (srt_cnt_moq_i == MoqW'(j) && srt_cnt_uop_i == UopW'(u)) begin
-            count = count + LineCntW'(srt_cnt_i);
-          end
-          if (idx_sent_i && idx_sent_moq_i == MoqW'(j) && idx_sent_uop_i == UopW'(u)) begin
-            count = count + 1'b1;
-          end
-          for (int p = 0; p < NumPorts; p++) begin
-            if (line_done_i[p].valid && line_done_i[p].moq == MoqW'(j)
-                && line_done_i[p].uop == UopW'(u) && line_done_i[p].epoch == desc_q[j].epoch) begin
-              count = count - 1'b1;
+          logic ag_hit;
+          logic srt_hit;
+          logic idx_hit;
+          ag_hit  = ag_cnt_valid_i && ag_ptr_i[MoqW-1:0] == MoqW'(j) && ag_cnt_uop_i == UopW'(u);
+          srt_hit = srt_cnt_moq_i == MoqW'(j) && srt_cnt_uop_i == UopW'(u);
+          idx_hit = idx_sent_i && idx_sent_moq_i == MoqW'(j) && idx_sent_uop_i == UopW'(u);
+          for (int r = 0; r < RowsPerReg; r++) begin
+            logic [RowCntW-1:0] count;
+            count = cnt_q[j][u][r];
+            if (ag_hit) count = count + RowCntW'(ag_cnt_rows_i[r]);
+            if (srt_hit) count = count + RowCntW'(srt_rows_i[r]);
+            if (srt_hit && srt_pop_i && srt_pop_row_i == row_t'(r)) count = count - 1'b1;
+            if (idx_hit && idx_sent_row_i == row_t'(r)) count = count + 1'b1;
+            for (int p = 0; p < NumPorts; p++) begin
+              if (line_done_i[p].valid && line_done_i[p].moq == MoqW'(j)
+                  && line_done_i[p].uop == UopW'(u) && line_done_i[p].row == row_t'(r)
+                  && line_done_i[p].epoch == desc_q[j].epoch) begin
+                count = count - 1'b1;
+              end
             end
+            if (!(alloc && tail_idx == MoqW'(j))) cnt_q[j][u][r] <= count;
           end
-          if (!(alloc && tail_idx == MoqW'(j))) cnt_q[j][u] <= count;
         end
       end
 

@@ -12,7 +12,7 @@ package sph_lsq_pkg;
   localparam int UopW = 3;
   localparam int GroupByteW = $clog2(RegBytes * UopsPerInsn) + 1;
   localparam int OfsW = $clog2(RegHalves) + 2;
-  localparam int LineCntW = 8;
+  localparam int RowCntW = 6;
   localparam int MoqPtrW = MoqW + 1;
   localparam int BurstCntW = 8;
   localparam int RdTrkCntW = $clog2(NumRdTrk + 1);
@@ -30,6 +30,7 @@ package sph_lsq_pkg;
   typedef logic [ArIdW-1:0] rd_trk_t;
   typedef logic [AwIdW-1:0] wr_trk_t;
   typedef logic [GroupIdxW-1:0] group_idx_t;
+  typedef logic [RowsPerReg-1:0][2:0] row_cnt_t;
   typedef logic [WordIdxW-1:0] word_idx_t;
   typedef word_idx_t [SorterWidth-1:0] word_map_t;
   typedef logic [SorterWidth-1:0] group_mask_t;
@@ -44,7 +45,8 @@ package sph_lsq_pkg;
   // Read burst request, context to read port
   // A mapped request is one line, or two adjacent lines of one chunk, serving the elements of
   // members between elem and elem + count_m1 (second_* for the second line). words gives the
-  // line word of each element by its number modulo the sorter width.
+  // line word of each element by its number modulo the sorter width. rows gives the row under
+  // which each line is counted, never above the lowest row that the line writes.
   typedef struct packed {
     epoch_t epoch;
     moq_idx_t moq;
@@ -61,6 +63,7 @@ package sph_lsq_pkg;
     group_idx_t second_count_m1;
     group_mask_t second_members;
     word_map_t words;
+    row_t [3:0] rows;
   } rd_req_t;
 
   // Dispatched load state seen by the return crossbar
@@ -79,8 +82,26 @@ package sph_lsq_pkg;
     epoch_t epoch;
     moq_idx_t moq;
     uop_idx_t uop;
+    row_t row;
     logic err;
     vl_t err_elem;
   } rd_line_done_t;
+
+  // Row of an element in its register
+  function automatic row_t elem_row(input vl_t elem, input logic eew64);
+    logic [VlW+2:0] byte_ofs;
+    byte_ofs = (VlW + 3)'(elem) << (eew64 ? 3 : 2);
+    return row_t'(byte_ofs >> $clog2(RegBytes / RowsPerReg));
+  endfunction
+
+  // Row of the aligned sorter group that holds an element
+  function automatic row_t group_row(input vl_t elem, input logic eew64);
+    return elem_row(elem & ~vl_t'(SorterWidth - 1), eew64);
+  endfunction
+
+  // Lowest row written by a line of a unit-stride burst, by its word offset in the register
+  function automatic row_t ofs_row(input ofs_t ofs);
+    return (ofs < 0) ? '0 : row_t'(ofs >>> $clog2(RowHalvesLsq));
+  endfunction
 
 endpackage

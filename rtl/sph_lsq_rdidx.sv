@@ -40,6 +40,7 @@ module sph_lsq_rdidx
     output logic     [NumCtx-1:0] sent_o,
     output moq_idx_t              sent_moq_o,
     output uop_idx_t              sent_uop_o,
+    output row_t                  sent_row_o,
     output logic     [NumCtx-1:0] fault_o,
     output moq_idx_t              fault_moq_o,
     output vl_t                   fault_elem_o,
@@ -154,6 +155,7 @@ module sph_lsq_rdidx
   end
   assign sent_moq_o = c_q.moq;
   assign sent_uop_o = c_q.uop;
+  assign sent_row_o = group_row(c_q.elem0, c_q.eew64);
 
   // Count groups of each context still in the pipeline
   logic [NumCtx-1:0][PipeCntW-1:0] in_pipe;

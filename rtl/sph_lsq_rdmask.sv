@@ -22,6 +22,7 @@ module sph_lsq_rdmask
     output logic                          idx_ready_o,
     output logic     [MaxElemsPerReg-1:0] idx_bits_o,
     input  rob_idx_t                      walk_rob_i,
+    output logic                          walk_ready_o,
     output logic     [MaxElemsPerReg-1:0] walk_bits_o
 );
 
@@ -51,6 +52,7 @@ module sph_lsq_rdmask
   assign agen_bits_o  = bits_q[agen_rob_i];
   assign idx_ready_o  = ready_q[idx_rob_i];
   assign idx_bits_o   = bits_q[idx_rob_i];
+  assign walk_ready_o = ready_q[walk_rob_i];
   assign walk_bits_o  = bits_q[walk_rob_i];
 
 endmodule

@@ -53,6 +53,7 @@ module sph_lsq_rdport
     epoch_t epoch;
     moq_idx_t moq;
     uop_idx_t uop;
+    row_t row;
     preg_t vd;
     logic eew64;
     vl_t elem_lo;
@@ -87,6 +88,7 @@ module sph_lsq_rdport
   epoch_t [T-1:0] trk_epoch_q;
   moq_idx_t [T-1:0] trk_moq_q;
   uop_idx_t [T-1:0] trk_uop_q;
+  row_t [T-1:0] trk_row_q;
   ofs_t [T-1:0] trk_ofs_q;
   logic [T-1:0] trk_mapped_q;
   vl_t [T-1:0] trk_elem_q;
@@ -346,6 +348,7 @@ module sph_lsq_rdport
     pick_meta.epoch = trk_epoch_q[pick_trk];
     pick_meta.moq = trk_moq_q[pick_trk];
     pick_meta.uop = trk_uop_q[pick_trk];
+    pick_meta.row = trk_row_q[pick_trk];
     pick_meta.vd = pick_info.vd;
     pick_meta.eew64 = pick_info.eew64;
     pick_meta.ofs = trk_ofs_q[pick_trk];
@@ -488,6 +491,7 @@ module sph_lsq_rdport
       line_done_o[c].epoch = head_meta.epoch;
       line_done_o[c].moq = head_meta.moq;
       line_done_o[c].uop = head_meta.uop;
+      line_done_o[c].row = head_meta.row;
       line_done_o[c].err = head_meta.err;
       line_done_o[c].err_elem = first_elem;
     end
@@ -573,6 +577,7 @@ module sph_lsq_rdport
       trk_epoch_q <= '0;
       trk_moq_q <= '0;
       trk_uop_q <= '0;
+      trk_row_q <= '0;
       trk_ofs_q <= '0;
       trk_mapped_q <= '0;
       trk_elem_q <= '0;
@@ -591,6 +596,7 @@ module sph_lsq_rdport
             trk_epoch_q[new_trk[i]] <= ar_req_sel.epoch;
             trk_moq_q[new_trk[i]] <= ar_req_sel.moq;
             trk_uop_q[new_trk[i]] <= ar_req_sel.uop;
+            trk_row_q[new_trk[i]] <= ar_req_sel.rows[i];
             trk_ofs_q[new_trk[i]] <= ar_req_sel.ofs + ofs_t'(i * LineWords);
             trk_mapped_q[new_trk[i]] <= ar_req_sel.mapped;
             trk_elem_q[new_trk[i]] <= (i == 0) ? ar_req_sel.elem : ar_req_sel.second_elem;

@@ -28,10 +28,12 @@ module sph_lsq_rdsort
     output rd_req_t [NumCtx-1:0][NumPorts-1:0] req_o,
     input  logic    [NumCtx-1:0][NumPorts-1:0] req_ready_i,
 
-    // Lines added to the pending count of a micro-op
-    output logic     [NumCtx-1:0][2:0] cnt_o,
-    output moq_idx_t [NumCtx-1:0]      cnt_moq_o,
-    output uop_idx_t [NumCtx-1:0]      cnt_uop_o
+    // Lines added to the pending counts of a micro-op, and the group leaving
+    output row_cnt_t [NumCtx-1:0] cnt_rows_o,
+    output logic     [NumCtx-1:0] pop_o,
+    output row_t     [NumCtx-1:0] pop_row_o,
+    output moq_idx_t [NumCtx-1:0] cnt_moq_o,
+    output uop_idx_t [NumCtx-1:0] cnt_uop_o
 );
 
   localparam int LineOffsetW = $clog2(LineBytes);
@@ -51,6 +53,7 @@ module sph_lsq_rdsort
     epoch_t epoch;
     moq_idx_t moq;
     uop_idx_t uop;
+    logic eew64;
     logic [BlockW-1:0] block;
     word_map_t words;
     group_mask_t heads;
@@ -74,6 +77,7 @@ module sph_lsq_rdsort
     srt_rec.epoch = srt_i.epoch;
     srt_rec.moq   = srt_tag.moq;
     srt_rec.uop   = srt_tag.uop;
+    srt_rec.eew64 = srt_i.eew64;
     srt_rec.block = srt_i.slots[0].elem[ElemW-1:GroupIdxW];
 
     // Keep the older stores and fences that the group's range may meet
@@ -149,7 +153,7 @@ module sph_lsq_rdsort
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       sent_lines[c] = '0;
-      cnt_o[c] = '0;
+      cnt_rows_o[c] = '0;
       for (int p = 0; p < NumPorts; p++) begin
         group_mask_t waiting;
         group_mask_t members;
@@ -218,14 +222,20 @@ module sph_lsq_rdsort
         req_o[c][p].second_count_m1 = next_hi - next_lo;
         req_o[c][p].second_members = pair ? next_members : '0;
         req_o[c][p].words = cur[c].words;
+        req_o[c][p].rows[0] = elem_row(req_o[c][p].elem, cur[c].eew64);
+        req_o[c][p].rows[1] = elem_row(req_o[c][p].second_elem, cur[c].eew64);
         if (any && req_ready_i[c][p]) begin
           sent_lines[c][sel] = 1'b1;
-          if (pair) sent_lines[c][next] = 1'b1;
-          cnt_o[c] = cnt_o[c] + (pair ? 3'd2 : 3'd1);
+          cnt_rows_o[c][req_o[c][p].rows[0]] += 3'd1;
+          if (pair) begin
+            sent_lines[c][next] = 1'b1;
+            cnt_rows_o[c][req_o[c][p].rows[1]] += 3'd1;
+          end
         end
       end
       pop[c] = cur_valid[c] && !flush_i[c] && ((cur_left[c] & ~sent_lines[c]) == '0);
-      if (pop[c]) cnt_o[c] = cnt_o[c] - 3'd1;
+      pop_o[c] = pop[c];
+      pop_row_o[c] = group_row(vl_t'({cur[c].block, GroupIdxW'(0)}), cur[c].eew64);
       cnt_moq_o[c] = cur[c].moq;
       cnt_uop_o[c] = cur[c].uop;
     end
