@@ -2,6 +2,7 @@
 
 module sph_lsq_check
   import sph_pkg::*;
+  import sph_lsq_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -37,7 +38,9 @@ module sph_lsq_check
 
     input logic [NumCtx-1:0] rpt_valid,
     input logic [NumCtx-1:0] rpt_post,
-    input logic [NumCtx-1:0] rpt_done
+    input logic [NumCtx-1:0] rpt_done,
+
+    input rd_line_done_t [NumPorts-1:0][NumCtx-1:0] port_line_done
 );
 
   // Track IDs in flight
@@ -80,6 +83,53 @@ module sph_lsq_check
       end
     end
   end
+
+  // Map each load micro-op to its ROB entry and destination
+  rob_idx_t [NumCtx-1:0][MoqEntries-1:0][UopsPerInsn-1:0] uop_rob_q;
+  preg_t [NumCtx-1:0][RobEntries-1:0] rob_vd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      uop_rob_q <= '0;
+      rob_vd_q  <= '0;
+    end else if (issue_lsq_valid_i) begin
+      uop_rob_q[issue_all_uop_i.ctx][issue_all_uop_i.moq][issue_all_uop_i.uop_idx] <=
+          issue_all_uop_i.rob;
+      rob_vd_q[issue_all_uop_i.ctx][issue_all_uop_i.rob] <= issue_all_uop_i.vd;
+    end
+  end
+
+  // Record posted row slices by destination register
+  // A load dispatched to a register clears its slices, so a register freed and taken again
+  // starts clean.
+  logic [NumPregs-1:0][RowsPerReg-1:0][NumLg-1:0] vd_posted_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vd_posted_q <= '0;
+    end else begin
+      for (int g = 0; g < NumLg; g++) begin
+        if (lsq_rs_post_o[g].valid
+            && (lsq_rs_post_o[g].epoch == ctu_all_epoch_i[lsq_rs_post_o[g].ctx])) begin
+          vd_posted_q[rob_vd_q[lsq_rs_post_o[g].ctx][lsq_rs_post_o[g].rob]][lsq_rs_post_o[g].row][g]
+              <= 1'b1;
+        end
+      end
+      if (issue_lsq_valid_i && (issue_all_uop_i.op == OpLoad)) begin
+        vd_posted_q[issue_all_uop_i.vd] <= '0;
+      end
+    end
+  end
+
+  // Check that rows below a posted row were posted first
+  function automatic logic rows_below_posted(input logic [RowsPerReg-1:0][NumLg-1:0] posted,
+                                             input row_t row, input int g);
+    logic ok = 1'b1;
+    for (int r = 0; r < RowsPerReg; r++) begin
+      if (row_t'(r) < row) ok &= posted[r][g];
+    end
+    return ok;
+  endfunction
 
   localparam int GroupIdxW = $clog2(SorterWidth);
 
@@ -169,12 +219,41 @@ module sph_lsq_check
         lsq_rs_post_o[g].valid && (lsq_rs_post_o[g].epoch == ctu_all_epoch_i[lsq_rs_post_o[g].ctx]) |->
         !posted_q[lsq_rs_post_o[g].ctx][lsq_rs_post_o[g].rob][lsq_rs_post_o[g].row][g]);
 
+    // Post the rows of a micro-op in order
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lsq_rs_post_o[g].valid && (lsq_rs_post_o[g].epoch == ctu_all_epoch_i[lsq_rs_post_o[g].ctx]) |->
+        rows_below_posted(
+        posted_q[lsq_rs_post_o[g].ctx][lsq_rs_post_o[g].rob], lsq_rs_post_o[g].row, g
+    ))
+    else $error("load row posted before a lower row of its micro-op");
+
+    // Write nothing to a load row slice after its post
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lsq_lg_wr_o[g].valid && lg_lsq_wr_ready_i[g]
+        && (lsq_lg_wr_o[g].epoch == ctu_all_epoch_i[lsq_lg_wr_o[g].ctx]) |->
+        !vd_posted_q[lsq_lg_wr_o[g].preg][lsq_lg_wr_o[g].row][g])
+    else $error("load write to a row slice that was already posted");
+
     // Post every row before the load is reported
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         lsq_ctu_done_o.valid && is_load_q[lsq_ctu_done_o.ctx][lsq_ctu_done_o.rob]
         && (lsq_ctu_done_o.epoch == ctu_all_epoch_i[lsq_ctu_done_o.ctx]) |->
         lsq_rs_post_o[g].valid && (lsq_rs_post_o[g].row == row_t'(RowsPerReg - 1))
         && (&posted_q[lsq_ctu_done_o.ctx][lsq_ctu_done_o.rob][RowsPerReg-2:0]));
+  end
+
+  // Return no line after the row it is counted under was posted
+  // A line counted under a row above one that it writes is caught by the write check.
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_line
+    for (genvar c = 0; c < NumCtx; c++) begin : gen_ctx
+      a_line_before_post :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          port_line_done[p][c].valid && (port_line_done[p][c].epoch == ctu_all_epoch_i[c])
+          && !(ctu_all_flush_i.valid && (ctu_all_flush_i.ctx == ctx_t'(c))) |->
+          (posted_q[c][uop_rob_q[c][port_line_done[p][c].moq][port_line_done[p][c].uop]]
+          [port_line_done[p][c].row] == '0))
+      else $error("line of a load returned after its row was posted");
+    end
   end
 
   // A report of the order queue carries a post or a completion
@@ -218,5 +297,6 @@ bind sph_lsq sph_lsq_check u_sph_lsq_check (
     .mem_lsq_b_i       (mem_lsq_b_i),
     .rpt_valid         (rpt_valid),
     .rpt_post          (rpt_post),
-    .rpt_done          (rpt_done)
+    .rpt_done          (rpt_done),
+    .port_line_done    (port_line_done)
 );
