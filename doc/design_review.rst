@@ -359,11 +359,15 @@ test.
        of the micro-op, the FMA on row 0 starts at cycle 300, while the
        requirements ask for chaining on the first returned beats.
      - Moderate, requirement
-     - Not fixed yet. Rows should be posted as their lines arrive, and a
-       late read error should then be repaired by copying ``old_vd`` over
-       the faulting micro-op's elements from vstart before the flush
-       (finding 21's first fix).
-     - ``chain_fmacc`` checks results only, not the start of the FMA.
+     - Fixed. Row ``r`` of a load micro-op is posted once address
+       generation has passed the micro-op, every line counted at or below
+       row ``r`` has returned and the earlier micro-ops are posted. A line
+       is counted under the lowest row that it writes, so a read error
+       found later lies above every posted row and no repair from
+       ``old_vd`` is needed.
+     - ``chain_fmacc`` and the load tests, with the LSQ checker's
+       assertions on post order, on writes after a post and on lines
+       returned after their row was posted.
    * - 29
      - An older ``vle64`` traps while a ``vle64ff.v`` behind it waits. A
        flush clears decode's hold and a later answer outside a hold is

@@ -438,10 +438,11 @@ unmasked one starts early. Other contexts are not held.
 
 The LSQ walks the load's micro-ops in order, as it does for every load. A
 window or alignment fault stops address generation at its element, and a
-read error marks the lowest active element of the failing line. When the
-walker leaves the last micro-op, every line of the load has returned or been
-cut, so the lowest of these elements (``f``) is final, and the LSQ sends the
-result:
+read error marks the lowest active element of the failing line. Rows are
+posted as their lines arrive, as for any load, and a row posted before the
+lowest fault is known lies wholly below it. When the walker leaves the last
+micro-op, every line of the load has returned or been cut, so the lowest of
+these elements (``f``) is final, and the LSQ sends the result:
 
 .. list-table::
    :header-rows: 1
@@ -547,12 +548,29 @@ from the old destination over them, as for the rows above a fault, and the
 result never shows them. The LSQ sends
 exactly one post per load micro-op, row and lane group.
 
-The posts of a load micro-op are sent only after every line of the micro-op
-has returned or been cut by the window check. A read bus error on any line is
-therefore known before the first row is posted, however the lines return. The
-delivered set stops below the lowest faulting element of the instruction, so
-the rows above it are merged from the old destination, including halves whose
-data had already been written to the new register.
+Rows are posted as their lines arrive. Row ``r`` of load micro-op ``k`` is
+posted once address generation has passed micro-op ``k``, every line that
+writes an element of rows 0 to ``r`` of that micro-op has returned or been
+cut, and every earlier micro-op of the load has had all its rows posted. Posts
+therefore leave in order of micro-op and row, and an instruction that reads
+the load can start on row 0 while later lines are still in flight. A masked
+load also waits for its mask bits before its first post.
+
+The LSQ keeps a count of pending lines for each micro-op and row of every
+memory-order entry. A line is counted under the lowest row that it writes when
+its request is formed, and taken off when its rows have been written or it
+returned an error. A sorter group is counted under the row of its first
+element until its last line has been sent. A unit-stride line that spans two
+micro-ops is requested once for each of them and counted in both. The walker
+posts a row when its count is zero.
+
+A read bus error marks the lowest active element of its line. Every line that
+holds an element at or below a posted row has returned by the time of the
+post, so a fault found later always lies above every posted row, and a posted
+delivered set is final. The delivered set stops below the lowest faulting
+element of the instruction, so the rows above it are merged from the old
+destination, including halves whose data had already been written to the new
+register.
 
 Completion, commit and flush
 ----------------------------
