@@ -61,6 +61,7 @@ module sph_lsq_rdport
     vl_t elem_hi;
     ofs_t ofs;
     logic err;
+    logic dropped;
     logic mapped;
     logic bytes;
     logic [1:0] rot;
@@ -368,6 +369,7 @@ module sph_lsq_rdport
     pick_meta.eew64 = pick_info.eew64;
     pick_meta.ofs = trk_ofs_q[pick_trk];
     pick_meta.err = trk_err_q[pick_trk];
+    pick_meta.dropped = trk_drop_q[pick_trk];
     pick_meta.mapped = trk_mapped_q[pick_trk];
     pick_meta.bytes = pick_info.bytes;
     pick_meta.rot = pick_info.bytes ? pick_info.rot : '0;
@@ -437,10 +439,12 @@ module sph_lsq_rdport
   assign head_meta = line_meta_q[line_rd_q];
 
   // Drop the writes of a flushed line
-  // Its rows still step through so that the line is reported and freed, but nothing of an old
-  // epoch reaches the VRF after the flush cycle.
+  // Its rows still step through so that the line is freed, but nothing of an old epoch reaches
+  // the VRF after the flush cycle. A line whose tracker was dropped is neither written nor
+  // reported, whatever its epoch, because the epoch can wrap while the read is on AXI.
   logic head_live;
-  assign head_live = (head_meta.epoch == epoch_i[head_meta.ctx]) && !flush_i[head_meta.ctx];
+  assign head_live = !head_meta.dropped && (head_meta.epoch == epoch_i[head_meta.ctx])
+      && !flush_i[head_meta.ctx];
   assign head_data = line_data_q[line_rd_q];
 
   always_comb begin
@@ -532,7 +536,7 @@ module sph_lsq_rdport
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       line_done_o[c] = '0;
-      line_done_o[c].valid = line_done && (head_meta.ctx == ctx_t'(c));
+      line_done_o[c].valid = line_done && !head_meta.dropped && (head_meta.ctx == ctx_t'(c));
       line_done_o[c].epoch = head_meta.epoch;
       line_done_o[c].moq = head_meta.moq;
       line_done_o[c].uop = head_meta.uop;
