@@ -964,6 +964,12 @@ module sph_lsq_load_tb;
     d.masked = insn.masked;
     d.fof = 1'b0;
     d.early = insn.early;
+
+    // Send a masked unit-stride load as decode does, walked as a strided one
+    if (insn.mode == MemUnit && insn.masked) begin
+      d.mode   = MemStrided;
+      d.stride = xlen_t'(insn.size());
+    end
     return d;
   endfunction
 
