@@ -303,8 +303,8 @@ drain's port buffers and the write port's copy register, the cross-lane
 pipeline stages, the cross-lane term of the commit bound and the dropped
 writes of flushed lines. The commit bound's arithmetic, the throughput
 loop's store data buffer budget and the write port's tracker check were
-worked through without a fault. Finding 28 is open. The
-answers to 25, 26, 27 and 29 come from reading the RTL, not from a new
+worked through without a fault. Findings 28, 30, 31 and 32 were fixed
+afterwards. The answers to 25, 26, 27 and 29 come from reading the RTL, not from a new
 test.
 
 .. list-table::
@@ -419,3 +419,86 @@ test.
        is 478 cycles.
      - ``iso_min_share_xlu``, against the restated bound. It measures 23
        cycles.
+
+Fifth review
+------------
+
+The plan of five changes was reviewed from the documents before it was
+built: load rows posted as their lines arrive, vstart wide enough for
+whole-register accesses, stores checked once before commit, ``vlm.v`` from
+any byte address and the restated cross-lane term of the commit bound. The
+widths and the commit bound were recomputed without a fault (478 cycles at
+reset values, 3,439 with the shared-pool case). A ``vle64.v`` at LMUL 2 with
+SLVERR on a line that both micro-ops share, after rows 0 to 2 were posted,
+was worked through without a fault, because row 3 cannot be posted before
+that line returns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 9 30 27
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 33
+     - Small build, masked ``vle64.v v8`` with vl 16 and v0 = 0x00F0 from a
+       line-aligned base. Line 0 serves elements 4 to 7 only, so it is
+       counted under row 1. Row 0 holds no active element, is posted and
+       merged from ``old_vd``, and then line 0's write enables the halves of
+       the masked-off elements 0 to 3 in row 0, so memory data lands in
+       masked-off elements.
+     - Serious, wrong data
+     - Each line is counted under the lowest row that its write touches, and
+       that row travels with the request and its read tracker, so no write
+       reaches a posted row. The LSQ checker asserts this for every load
+       write.
+     - The checker's assertion in every load test, and the load path
+       testbench's masked loads.
+   * - 34
+     - An early ``vle64.v`` in memory-order entry 5 sends line 0, an older
+       illegal instruction flushes the context and the load is decoded
+       again into entry 5. The dropped R of the old line then decrements
+       entry 5's count, so row 0 is posted before the new line is written.
+     - Moderate, wrong data
+     - A line is done only after its writes were accepted in every lane
+       group. A line whose read tracker was dropped by a flush is neither
+       written nor reported, whatever its epoch, and a new entry starts with
+       its counts at zero.
+     - ``iso_flush_early_reads`` and the checker's assertion that no line
+       returns after its counted row was posted.
+   * - 35
+     - The host moves a window from [0x8000_0000, 0xC000_0000) to
+       [0x1000_0000, 0x2000_0000) and writes WIN_BASE_LO first. Until the
+       bound is written the window is [0x1000_0000, 0xC000_0000), and a
+       ``vsuxei64`` element at 0x5000_0000 passes its check in that gap.
+     - Moderate, isolation
+     - Writes to WIN_BASE_LO, WIN_BASE_HI and WIN_BOUND_LO are staged, and
+       the write to WIN_BOUND_HI moves all four into use in one cycle. Every
+       window check latches base and bound together.
+     - ``iso_window_move``
+   * - 36
+     - The host lowers context 1's bound and gives the freed memory to
+       context 2. A store of context 1, checked under the old window and
+       waiting behind a held B, writes into context 2's memory later, and
+       no register shows when context 1's accesses are over.
+     - Moderate, stated rule
+     - STATUS (0x4C) bit 0 is set while the context has memory-order
+       entries or holds read trackers. The interface guide tells you to wait
+       for it to clear before reusing the old window's memory, and says that
+       instructions in flight at the write may see either window, element by
+       element.
+     - ``iso_mem_busy``
+   * - 37
+     - ``vlm.v`` from 0x103E with vl 64 takes register bytes 0 to 3 from
+       lines 0x1000 and 0x1040. Load writes work in 32-bit halves, so the
+       second line's write overwrites the first line's bytes, and SLVERR on
+       line 0x1040 (fault at byte 2) cannot be delivered.
+     - Serious, wrong data
+     - Load writes carry byte enables (``keep_bytes``) for the words at each
+       end of a line, and a mask load's posts carry the end of the delivered
+       body, which cuts the row's byte bounds. The window is checked byte by
+       byte for ``vlm.v``.
+     - ``mem_vlm_offsets`` (offset 61, SLVERR on the second line, trap at
+       byte 3)
