@@ -11,6 +11,8 @@ rtl/check/sph_lsq_check.sv
 rtl/check/sph_lsq_wrport_check.sv
 rtl/check/sph_lsq_sdb_check.sv
 rtl/check/sph_lsq_sdb_credit_check.sv
+rtl/check/sph_lg_fpu_cover.sv
+rtl/check/sph_vpu_cover.sv
 formal/sph_wdrr_arb_props.sv
 formal/sph_isc_props.sv
 formal/sph_ctu_rob_props.sv

@@ -43,6 +43,13 @@ module sph_issue_ctx_check
   assert property (fof_end |-> iq_room)
   else $error("no queue entry for the closing vset of a fault-only-first load");
 
+  // Fault-only-first results that trim vl and that trap
+  c_fof_trim :
+  cover property (fof_valid_i && fof_wait_q && !flush_i && !fof_trap_i && (fof_vl_i < vl_q));
+
+  c_fof_trap :
+  cover property (fof_valid_i && fof_wait_q && !flush_i && fof_trap_i);
+
 endmodule
 
 bind sph_issue_ctx sph_issue_ctx_check u_issue_ctx_check (

@@ -104,6 +104,22 @@ module sph_lsq_wrport_check
     ));
   end
 
+  // Offers held behind an open write of their own context on the same bytes
+  logic write_held;
+  always_comb begin
+    write_held = 1'b0;
+    for (int t = 0; t < NumWrTrk; t++) begin
+      if (trk_valid_q[t] && offer_valid_i[trk_ctx_q[t]] &&
+          (trk_addr_q[t][AddrW-1:ChunkLog] == offer_i[trk_ctx_q[t]].addr[AddrW-1:ChunkLog]) &&
+          |(trk_words_q[t] & offer_i[trk_ctx_q[t]].words)) begin
+        write_held = 1'b1;
+      end
+    end
+  end
+
+  c_write_hold :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) write_held);
+
 endmodule
 
 bind sph_lsq_wrport sph_lsq_wrport_check u_wrport_check (

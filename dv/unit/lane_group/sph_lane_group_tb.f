@@ -19,4 +19,5 @@ rtl/sph_lg_scoreboard.sv
 rtl/sph_lane_group.sv
 rtl/check/sph_lane_group_check.sv
 rtl/check/sph_lg_collector_check.sv
+rtl/check/sph_lg_fpu_cover.sv
 dv/unit/lane_group/sph_lane_group_tb.sv
