@@ -208,19 +208,76 @@ coalescing:
 	    +csr_file=$(abspath $(COALESCING_DIR))/streams.hex"; \
 	status=$$?; grep -h "coalescing:" $(COALESCING_DIR)/mem_coalescing.seed1.log; exit $$status
 
-# Line and branch coverage of the RTL over the whole list, large build
-coverage:
-	$(PYTHON) dv/run_tests.py --label coverage-large --list $(TESTS) --known $(KNOWN) \
-	  --seeds $(SEEDS) --jobs $(JOBS) --log-dir $(BUILD)/coverage_large \
-	  --build "rm -f $(BUILD)/coverage_large/*.dat; $(VERILATOR_TB) --coverage-line --coverage-user \
-	    -Mdir $(BUILD)/coverage_large/obj -o sim \
+# Line, branch and cover-point coverage of the RTL on the large build: every top-level list and the
+# unit testbenches, merged. Each part records its exit status, so that one failing part still leaves
+# the others' data for the report.
+COV_DIR := $(BUILD)/coverage
+COV_DAT_DIR := $(abspath $(COV_DIR))/dat
+COV_FLAGS := --coverage-line --coverage-user --output-groups 0 dv/coverage.vlt -CFLAGS -O0
+COV_PARTS := top lane-group store fpu unit-isc unit-lsq_load
+
+.PHONY: coverage-report $(addprefix coverage-,$(COV_PARTS))
+
+coverage: $(addprefix coverage-,$(COV_PARTS))
+	@$(MAKE) --no-print-directory coverage-report
+
+coverage-report:
+	@status=0; for part in $(COV_PARTS); do \
+	  code=$$(cat $(COV_DIR)/$$part.status 2>/dev/null || echo missing); \
+	  echo "coverage: $$part exit status $$code"; [ "$$code" = 0 ] || status=1; \
+	done; \
+	$(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $(COV_DAT_DIR)/*.dat || status=1; \
+	$(PYTHON) dv/coverage_report.py $(COV_DIR)/merged.dat --uncovered $(COV_DIR)/uncovered.txt \
+	  || status=1; exit $$status
+
+coverage-top:
+	@mkdir -p $(COV_DAT_DIR) && rm -f $(COV_DAT_DIR)/top.*.dat
+	@$(PYTHON) dv/run_tests.py --label coverage-top --list $(TESTS) --known $(KNOWN) \
+	  --seeds $(SEEDS) --jobs $(JOBS) --timeout 1800 --log-dir $(COV_DIR)/top \
+	  --build "$(VERILATOR_TB) $(COV_FLAGS) -Mdir $(COV_DIR)/top/obj -o sim \
 	    -f $(RTL_large) -f $(CHECK_F) -f $(MODELS_F) -f $(TB_F) $(TB_C)" \
-	  --run "$(BUILD)/coverage_large/obj/sim +test={test} +seed={seed} \
+	  --run "$(COV_DIR)/top/obj/sim +test={test} +seed={seed} +verilator+rand+reset+2 \
+	    +verilator+seed+{seed} +verilator+coverage+file+$(COV_DAT_DIR)/top.{test}.{seed}.dat"; \
+	echo $$? > $(COV_DIR)/top.status
+
+coverage-lane-group: $(LG_VECTORS)/fma.vec
+	@mkdir -p $(COV_DAT_DIR) && rm -f $(COV_DAT_DIR)/lg.*.dat
+	@$(PYTHON) dv/run_tests.py --label coverage-lane-group --list $(LG_TESTS) --known $(KNOWN) \
+	  --seeds $(SEEDS) --jobs $(JOBS) --timeout 1800 --log-dir $(COV_DIR)/lane_group \
+	  --build "$(VERILATOR_LG) $(COV_FLAGS) -Mdir $(COV_DIR)/lane_group/obj -o sim -f $(LG_TB_F)" \
+	  --run "$(COV_DIR)/lane_group/obj/sim +test={test} +seed={seed} +vectors=$(LG_VECTORS) \
 	    +verilator+rand+reset+2 +verilator+seed+{seed} \
-	    +verilator+coverage+file+$(BUILD)/coverage_large/{test}.{seed}.dat"
-	$(VERILATOR_COVERAGE) --write-info $(BUILD)/coverage_large/merged.info \
-	  $(BUILD)/coverage_large/*.dat
-	$(PYTHON) dv/coverage_report.py $(BUILD)/coverage_large/merged.info
+	    +verilator+coverage+file+$(COV_DAT_DIR)/lg.{test}.{seed}.dat"; \
+	echo $$? > $(COV_DIR)/lane-group.status
+
+$(addprefix coverage-unit-,isc lsq_load): coverage-unit-%:
+	@mkdir -p $(COV_DAT_DIR) && rm -f $(COV_DAT_DIR)/$*.*.dat
+	@$(PYTHON) dv/run_tests.py --label coverage-$* --list dv/unit/$*/list.txt --known $(KNOWN) \
+	  --seeds $(UNIT_SEEDS) --jobs $(JOBS) --timeout 1800 --log-dir $(COV_DIR)/$* \
+	  --build "$(VERILATOR_UNIT) $(COV_FLAGS) --top-module $(UNIT_TOP_$*) -Mdir $(COV_DIR)/$*/obj \
+	    -o sim -f dv/unit/$*/$(UNIT_TOP_$*).f" \
+	  --run "$(COV_DIR)/$*/obj/sim +test={test} +seed={seed} +verilator+rand+reset+2 \
+	    +verilator+seed+{seed} +verilator+coverage+file+$(COV_DAT_DIR)/$*.{test}.{seed}.dat"; \
+	echo $$? > $(COV_DIR)/unit-$*.status
+
+# The store and FP testbenches run once each and have no list
+coverage-store coverage-fpu: coverage-%:
+	@mkdir -p $(COV_DAT_DIR)/.. $(COV_DIR)/$* && rm -f $(COV_DAT_DIR)/$*.dat
+	@echo "coverage: building the $* testbench"
+	@status=1; \
+	$(VERILATOR_$(call uc,$*)) $(COV_FLAGS) -Mdir $(COV_DIR)/$*/obj -o sim -f $(COV_TB_F_$*) \
+	  > $(COV_DIR)/$*/build.log 2>&1 && \
+	$(COV_DIR)/$*/obj/sim +seed=1 +verilator+rand+reset+2 +verilator+seed+1 \
+	  +verilator+coverage+file+$(COV_DAT_DIR)/$*.dat > $(COV_DIR)/$*/run.log 2>&1 && \
+	grep -q "TEST PASSED" $(COV_DIR)/$*/run.log && status=0; \
+	echo "coverage: $* testbench $$( [ $$status = 0 ] && echo passed || echo failed)"; \
+	echo $$status > $(COV_DIR)/$*.status
+
+uc = $(if $(filter store,$(1)),STORE,FPU)
+COV_TB_F_store := $(STORE_TB_F)
+COV_TB_F_fpu := $(FPU_TB_F)
+
+coverage-fpu: $(FPU_VECTORS)
 
 clean:
 	rm -rf $(BUILD)

@@ -776,6 +776,94 @@ micro-op waits for each resource. Before the arbiters stopped refilling
 credit in cycles in which every context only waits, the waiting contexts'
 credits all reached the limit, and every kernel gave equal shares.
 
+Coverage
+--------
+
+``make coverage`` builds the large build with Verilator's line and user
+coverage and runs every top-level list, then the lane group, sorter, load
+path, store path and FP testbenches, each with its own list and seeds. The
+data of every run is merged, and ``dv/coverage_report.py`` reports the design
+files under ``rtl/`` only. The testbench, the checkers under ``rtl/check``
+and the macro models under ``rtl/models`` are left out at build time
+(``dv/coverage.vlt``), which does not affect cover properties and
+covergroups.
+
+A line counts as hit when any coverage point that spans it was reached in
+any instance and any run. Branches are the arms that Verilator counts: the
+taken and the implicit or written else arm of every ``if``, every ``case``
+item and default, and both arms of every conditional operator. They come
+from Verilator's own branch points and from its line points that open an
+arm, so nothing is estimated. Toggle coverage is not measured.
+
+Lines that cannot be reached are listed in ``dv/coverage_exclusions.txt``
+as ``file:line`` or ``file:first-last``, each with its reason. An excluded
+line also drops the branches that start on it. The report fails when a
+section of the data is missing, when a line of the data or of the exclusion
+file cannot be parsed, when an exclusion matches no line, when lines or
+branches fall below 90%, or when a cover point of the table below is missed
+or absent from the data.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are cover properties and covergroups in the checkers under
+``rtl/check``. A covergroup counts as hit only when every bin is hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Event
+   * - ``c_scatter_16way_dup``
+     - The sorter takes a store group of 16 active elements on one address
+   * - ``c_mask_all_off``
+     - The cross-lane unit distributes a mask in which every element is off
+   * - ``c_load_fault_mid_vector``
+     - A load traps on an access fault at an element above 0
+   * - ``c_store_fault_mid_vector``
+     - A store traps on an access fault at an element above 0
+   * - ``c_gather_resume_vstart``
+     - An indexed load is sent to the load-store queue with vstart above 0
+   * - ``c_fof_trim``
+     - A fault-only-first load ends with vl trimmed and no trap
+   * - ``c_fof_trap``
+     - A fault-only-first load traps at element 0
+   * - ``c_early_load``
+     - A load descriptor is taken for early issue
+   * - ``c_fence``
+     - A fence reaches the load-store queue
+   * - ``c_read_error``
+     - An R beat returns SLVERR or DECERR
+   * - ``c_store_error``
+     - A B error on a committed store raises the context's imprecise error
+   * - ``c_write_hold``
+     - A write burst waits on an open write of its context to the same bytes
+   * - ``c_buffer_full``
+     - Every store data slot is taken
+   * - ``c_apb_error``
+     - An APB access ends with PSLVERR
+   * - ``c_flush_beside_fma``
+     - A context is flushed while another context has FMA rows in a lane
+       group pipeline
+   * - ``c_all_ctx_issue``
+     - Every context hands over an instruction in the same cycle
+   * - ``c_rs_shared_wait``
+     - A context waits at rename for a shared RS entry
+   * - ``c_sdb_wait``
+     - A context waits at rename for a store data slot
+   * - ``c_reset_mid_traffic``
+     - Reset is asserted with reads open on AXI
+   * - ``c_fp64_subnormal_fma``
+     - An FP64 FMA row in a lane group gives a subnormal result
+   * - ``cg_fma_rm``
+     - FMA row steps in each of the five rounding modes at FP32 and FP64
+   * - ``cg_mem_form``
+     - Memory instructions of each form (unit-stride, strided, ordered and
+       unordered indexed, whole-register, mask), as loads and as stores
+   * - ``cg_trap_cause``
+     - Traps of each cause: illegal instruction, load and store misaligned,
+       load and store access fault
+
 Invariants
 ----------
 
