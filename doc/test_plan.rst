@@ -785,8 +785,7 @@ path, store path and FP testbenches, each with its own list and seeds. The
 data of every run is merged, and ``dv/coverage_report.py`` reports the design
 files under ``rtl/`` only. The testbench, the checkers under ``rtl/check``
 and the macro models under ``rtl/models`` are left out at build time
-(``dv/coverage.vlt``), which does not affect cover properties and
-covergroups.
+(``dv/coverage.vlt``), which does not affect cover properties.
 
 A line counts as hit when any coverage point that spans it was reached in
 any instance and any run. Branches are the arms that Verilator counts: the
@@ -806,8 +805,9 @@ or absent from the data.
 Cover points
 ~~~~~~~~~~~~
 
-The cover points are cover properties and covergroups in the checkers under
-``rtl/check``. A covergroup counts as hit only when every bin is hit.
+The cover points are cover properties in the checkers under ``rtl/check``,
+one property for each bin, because Verilator merges the copies of a
+property in a generate loop.
 
 .. list-table::
    :header-rows: 1
@@ -855,14 +855,21 @@ The cover points are cover properties and covergroups in the checkers under
      - Reset is asserted with reads open on AXI
    * - ``c_fp64_subnormal_fma``
      - An FP64 FMA row in a lane group gives a subnormal result
-   * - ``cg_fma_rm``
-     - FMA row steps in each of the five rounding modes at FP32 and FP64
-   * - ``cg_mem_form``
-     - Memory instructions of each form (unit-stride, strided, ordered and
-       unordered indexed, whole-register, mask), as loads and as stores
-   * - ``cg_trap_cause``
-     - Traps of each cause: illegal instruction, load and store misaligned,
-       load and store access fault
+   * - ``c_fma_rne_fp32``, ``c_fma_rne_fp64``, ``c_fma_rtz_fp32``,
+       ``c_fma_rtz_fp64``, ``c_fma_rdn_fp32``, ``c_fma_rdn_fp64``,
+       ``c_fma_rup_fp32``, ``c_fma_rup_fp64``, ``c_fma_rmm_fp32``,
+       ``c_fma_rmm_fp64``
+     - An FMA row step in each rounding mode at FP32 and at FP64
+   * - ``c_mem_unit_load``, ``c_mem_unit_store``, ``c_mem_strided_load``,
+       ``c_mem_strided_store``, ``c_mem_ordered_load``,
+       ``c_mem_ordered_store``, ``c_mem_unordered_load``,
+       ``c_mem_unordered_store``, ``c_mem_whole_load``,
+       ``c_mem_whole_store``, ``c_mem_mask_load``, ``c_mem_mask_store``
+     - A memory instruction of each form as a load and as a store
+   * - ``c_trap_illegal``, ``c_trap_load_misaligned``,
+       ``c_trap_load_access``, ``c_trap_store_misaligned``,
+       ``c_trap_store_access``
+     - A trap of each cause on the completion channel
 
 Invariants
 ----------

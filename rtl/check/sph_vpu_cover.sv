@@ -199,61 +199,126 @@ module sph_vpu_cover
   cover property (rst_ni && (reads_open_q != '0) ##1 !rst_ni);
 
   // FMA row steps by rounding mode and width
-  covergroup cg_fma_rm with function sample (logic [2:0] rm, logic sew64);
-    cp_rm: coverpoint rm {
-      bins rne = {3'd0}; bins rtz = {3'd1}; bins rdn = {3'd2}; bins rup = {3'd3}; bins rmm = {3'd4};
-    }
-    cp_sew: coverpoint sew64 {bins fp32 = {1'b0}; bins fp64 = {1'b1};}
-    x_rm_sew: cross cp_rm, cp_sew;
-  endgroup
+  logic [4:0] fma_rm32;
+  logic [4:0] fma_rm64;
 
-  // Memory instructions by form
-  covergroup cg_mem_form with function sample (mem_mode_e mode, logic store);
-    cp_mode: coverpoint mode {
-      bins unit = {MemUnit};
-      bins strided = {MemStrided};
-      bins ordered = {MemIdxOrd};
-      bins unordered = {MemIdxUnord};
-      bins whole = {MemWhole};
-      bins mask = {MemMask};
-    }
-    cp_dir: coverpoint store {bins load = {1'b0}; bins store = {1'b1};}
-    x_mode_dir: cross cp_mode, cp_dir;
-  endgroup
-
-  // Trap causes on the completion channel
-  covergroup cg_trap_cause with function sample (cause_t cause);
-    cp_cause: coverpoint cause {
-      bins illegal = {CauseIllegal};
-      bins load_misaligned = {CauseLoadMisaligned};
-      bins load_access = {CauseLoadAccess};
-      bins store_misaligned = {CauseStoreMisaligned};
-      bins store_access = {CauseStoreAccess};
-    }
-  endgroup
-
-  cg_fma_rm u_cg_fma_rm = new();
-  cg_mem_form u_cg_mem_form = new();
-  cg_trap_cause u_cg_trap_cause = new();
-
-  // Sample the groups
-  always_ff @(posedge clk_i) begin
-    if (rst_ni) begin
-      for (int g = 0; g < NumLg; g++) begin
-        if (rs_lg_op[g].valid && lg_rs_op_ready[g] && (rs_lg_op[g].fu == FuFma)) begin
-          u_cg_fma_rm.sample(rs_lg_op[g].frm, rs_lg_op[g].sew64);
-        end
-      end
-      for (int c = 0; c < NumCtx; c++) begin
-        if (desc_taken[c] && (issue_lsq_desc[c].mode != MemFence)) begin
-          u_cg_mem_form.sample(issue_lsq_desc[c].mode, issue_lsq_desc[c].store);
-        end
-        if (cmpl_taken[c] && vpu_core_cmpl_o[c].trap) begin
-          u_cg_trap_cause.sample(vpu_core_cmpl_o[c].cause);
-        end
+  always_comb begin
+    fma_rm32 = '0;
+    fma_rm64 = '0;
+    for (int g = 0; g < NumLg; g++) begin
+      if (rs_lg_op[g].valid && lg_rs_op_ready[g] && (rs_lg_op[g].fu == FuFma) &&
+          (rs_lg_op[g].frm <= 3'd4)) begin
+        if (rs_lg_op[g].sew64) fma_rm64[rs_lg_op[g].frm] = 1'b1;
+        else fma_rm32[rs_lg_op[g].frm] = 1'b1;
       end
     end
   end
+
+  c_fma_rne_fp32 :
+  cover property (disable iff (!rst_ni) fma_rm32[0]);
+
+  c_fma_rne_fp64 :
+  cover property (disable iff (!rst_ni) fma_rm64[0]);
+
+  c_fma_rtz_fp32 :
+  cover property (disable iff (!rst_ni) fma_rm32[1]);
+
+  c_fma_rtz_fp64 :
+  cover property (disable iff (!rst_ni) fma_rm64[1]);
+
+  c_fma_rdn_fp32 :
+  cover property (disable iff (!rst_ni) fma_rm32[2]);
+
+  c_fma_rdn_fp64 :
+  cover property (disable iff (!rst_ni) fma_rm64[2]);
+
+  c_fma_rup_fp32 :
+  cover property (disable iff (!rst_ni) fma_rm32[3]);
+
+  c_fma_rup_fp64 :
+  cover property (disable iff (!rst_ni) fma_rm64[3]);
+
+  c_fma_rmm_fp32 :
+  cover property (disable iff (!rst_ni) fma_rm32[4]);
+
+  c_fma_rmm_fp64 :
+  cover property (disable iff (!rst_ni) fma_rm64[4]);
+
+  // Memory instructions by form and direction
+  logic [MemFence:0] form_load;
+  logic [MemFence:0] form_store;
+
+  always_comb begin
+    form_load  = '0;
+    form_store = '0;
+    for (int c = 0; c < NumCtx; c++) begin
+      if (desc_taken[c] && issue_lsq_desc[c].store) form_store[issue_lsq_desc[c].mode] = 1'b1;
+      if (desc_taken[c] && !issue_lsq_desc[c].store) form_load[issue_lsq_desc[c].mode] = 1'b1;
+    end
+  end
+
+  c_mem_unit_load :
+  cover property (disable iff (!rst_ni) form_load[MemUnit]);
+
+  c_mem_unit_store :
+  cover property (disable iff (!rst_ni) form_store[MemUnit]);
+
+  c_mem_strided_load :
+  cover property (disable iff (!rst_ni) form_load[MemStrided]);
+
+  c_mem_strided_store :
+  cover property (disable iff (!rst_ni) form_store[MemStrided]);
+
+  c_mem_ordered_load :
+  cover property (disable iff (!rst_ni) form_load[MemIdxOrd]);
+
+  c_mem_ordered_store :
+  cover property (disable iff (!rst_ni) form_store[MemIdxOrd]);
+
+  c_mem_unordered_load :
+  cover property (disable iff (!rst_ni) form_load[MemIdxUnord]);
+
+  c_mem_unordered_store :
+  cover property (disable iff (!rst_ni) form_store[MemIdxUnord]);
+
+  c_mem_whole_load :
+  cover property (disable iff (!rst_ni) form_load[MemWhole]);
+
+  c_mem_whole_store :
+  cover property (disable iff (!rst_ni) form_store[MemWhole]);
+
+  c_mem_mask_load :
+  cover property (disable iff (!rst_ni) form_load[MemMask]);
+
+  c_mem_mask_store :
+  cover property (disable iff (!rst_ni) form_store[MemMask]);
+
+  // Traps by cause
+  logic [CauseStoreAccess:0] trap_cause;
+
+  always_comb begin
+    trap_cause = '0;
+    for (int c = 0; c < NumCtx; c++) begin
+      if (cmpl_taken[c] && vpu_core_cmpl_o[c].trap && (vpu_core_cmpl_o[c].cause <= CauseStoreAccess)) begin
+        trap_cause[vpu_core_cmpl_o[c].cause] = 1'b1;
+      end
+    end
+  end
+
+  c_trap_illegal :
+  cover property (disable iff (!rst_ni) trap_cause[CauseIllegal]);
+
+  c_trap_load_misaligned :
+  cover property (disable iff (!rst_ni) trap_cause[CauseLoadMisaligned]);
+
+  c_trap_load_access :
+  cover property (disable iff (!rst_ni) trap_cause[CauseLoadAccess]);
+
+  c_trap_store_misaligned :
+  cover property (disable iff (!rst_ni) trap_cause[CauseStoreMisaligned]);
+
+  c_trap_store_access :
+  cover property (disable iff (!rst_ni) trap_cause[CauseStoreAccess]);
 
 endmodule
 
