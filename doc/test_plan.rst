@@ -871,6 +871,41 @@ property in a generate loop.
        ``c_trap_store_access``
      - A trap of each cause on the completion channel
 
+Coverage results
+~~~~~~~~~~~~~~~~
+
+You get the figures below from ``make coverage``, on the large build in
+Verilator. The run was partial: the sorter, load path and store testbenches
+ran whole, but only the first 37 of the 135 top-level runs (``list.txt`` and
+``list_dispatch.txt``) finished before the run was stopped, and the lane
+group and FP testbenches were not run. The figures are therefore lower
+bounds, and the 15 missed cover points are all cases of the lists that did
+not run (memory forms, fault-only-first loads, misaligned traps, the
+16-way scatter and the resumed gather).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+     - Goal
+   * - Lines of ``rtl/``
+     - 5,765 of 6,105, 94.4%
+     - 90%
+   * - Branches of ``rtl/``
+     - 2,149 of 2,401, 89.5%
+     - 90%
+   * - Cover points
+     - 32 of 47
+     - 47
+
+The largest uncovered areas on this run are decode (``sph_issue_decode``,
+130 lines, mostly the memory, mask and cross-lane instruction forms), the
+register gather and compress job (``sph_xlu_gather``, 46 lines) and the
+integer reduction tree (``sph_xlu_reduce``, 23 of 43 branches). Each is
+exercised by a list that did not run, so no test was added for them. Three
+state-machine defaults of the load-store queue are excluded.
+
 Invariants
 ----------
 
