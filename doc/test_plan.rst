@@ -867,6 +867,136 @@ micro-op waits for each resource. Before the arbiters stopped refilling
 credit in cycles in which every context only waits, the waiting contexts'
 credits all reached the limit, and every kernel gave equal shares.
 
+Coverage
+--------
+
+``make coverage`` builds the large build with Verilator's line and user
+coverage and runs every top-level list, then the lane group, sorter, load
+path, store path and FP testbenches, each with its own list and seeds. The
+data of every run is merged, and ``dv/coverage_report.py`` reports the design
+files under ``rtl/`` only. The testbench, the checkers under ``rtl/check``
+and the macro models under ``rtl/models`` are left out at build time
+(``dv/coverage.vlt``), which does not affect cover properties.
+
+A line counts as hit when any coverage point that spans it was reached in
+any instance and any run. Branches are the arms that Verilator counts: the
+taken and the implicit or written else arm of every ``if``, every ``case``
+item and default, and both arms of every conditional operator. They come
+from Verilator's own branch points and from its line points that open an
+arm, so nothing is estimated. Toggle coverage is not measured.
+
+Lines that cannot be reached are listed in ``dv/coverage_exclusions.txt``
+as ``file:line`` or ``file:first-last``, each with its reason. An excluded
+line also drops the branches that start on it. The report fails when a
+section of the data is missing, when a line of the data or of the exclusion
+file cannot be parsed, when an exclusion matches no line, when lines or
+branches fall below 90%, or when a cover point of the table below is missed
+or absent from the data.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are cover properties in the checkers under ``rtl/check``,
+one property for each bin, because Verilator merges the copies of a
+property in a generate loop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Event
+   * - ``c_scatter_16way_dup``
+     - The sorter takes a store group of 16 active elements on one address
+   * - ``c_mask_all_off``
+     - The cross-lane unit distributes a mask in which every element is off
+   * - ``c_load_fault_mid_vector``
+     - A load traps on an access fault at an element above 0
+   * - ``c_store_fault_mid_vector``
+     - A store traps on an access fault at an element above 0
+   * - ``c_gather_resume_vstart``
+     - An indexed load is sent to the load-store queue with vstart above 0
+   * - ``c_fof_trim``
+     - A fault-only-first load ends with vl trimmed and no trap
+   * - ``c_fof_trap``
+     - A fault-only-first load traps at element 0
+   * - ``c_early_load``
+     - A load descriptor is taken for early issue
+   * - ``c_fence``
+     - A fence reaches the load-store queue
+   * - ``c_read_error``
+     - An R beat returns SLVERR or DECERR
+   * - ``c_store_error``
+     - A B error on a committed store raises the context's imprecise error
+   * - ``c_write_hold``
+     - A write burst waits on an open write of its context to the same bytes
+   * - ``c_buffer_full``
+     - Every store data slot is taken
+   * - ``c_apb_error``
+     - An APB access ends with PSLVERR
+   * - ``c_flush_beside_fma``
+     - A context is flushed while another context has FMA rows in a lane
+       group pipeline
+   * - ``c_all_ctx_issue``
+     - Every context hands over an instruction in the same cycle
+   * - ``c_rs_shared_wait``
+     - A context waits at rename for a shared RS entry
+   * - ``c_sdb_wait``
+     - A context waits at rename for a store data slot
+   * - ``c_reset_mid_traffic``
+     - Reset is asserted with reads open on AXI
+   * - ``c_fp64_subnormal_fma``
+     - An FP64 FMA row in a lane group gives a subnormal result
+   * - ``c_fma_rne_fp32``, ``c_fma_rne_fp64``, ``c_fma_rtz_fp32``,
+       ``c_fma_rtz_fp64``, ``c_fma_rdn_fp32``, ``c_fma_rdn_fp64``,
+       ``c_fma_rup_fp32``, ``c_fma_rup_fp64``, ``c_fma_rmm_fp32``,
+       ``c_fma_rmm_fp64``
+     - An FMA row step in each rounding mode at FP32 and at FP64
+   * - ``c_mem_unit_load``, ``c_mem_unit_store``, ``c_mem_strided_load``,
+       ``c_mem_strided_store``, ``c_mem_ordered_load``,
+       ``c_mem_ordered_store``, ``c_mem_unordered_load``,
+       ``c_mem_unordered_store``, ``c_mem_whole_load``,
+       ``c_mem_whole_store``, ``c_mem_mask_load``, ``c_mem_mask_store``
+     - A memory instruction of each form as a load and as a store
+   * - ``c_trap_illegal``, ``c_trap_load_misaligned``,
+       ``c_trap_load_access``, ``c_trap_store_misaligned``,
+       ``c_trap_store_access``
+     - A trap of each cause on the completion channel
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+You get the figures below from ``make coverage``, on the large build in
+Verilator. The run was partial: the sorter, load path and store testbenches
+ran whole, but only the first 37 of the 135 top-level runs (``list.txt`` and
+``list_dispatch.txt``) finished before the run was stopped, and the lane
+group and FP testbenches were not run. The figures are therefore lower
+bounds, and the 15 missed cover points are all cases of the lists that did
+not run (memory forms, fault-only-first loads, misaligned traps, the
+16-way scatter and the resumed gather).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+     - Goal
+   * - Lines of ``rtl/``
+     - 5,765 of 6,105, 94.4%
+     - 90%
+   * - Branches of ``rtl/``
+     - 2,149 of 2,401, 89.5%
+     - 90%
+   * - Cover points
+     - 32 of 47
+     - 47
+
+The largest uncovered areas on this run are decode (``sph_issue_decode``,
+130 lines, mostly the memory, mask and cross-lane instruction forms), the
+register gather and compress job (``sph_xlu_gather``, 46 lines) and the
+integer reduction tree (``sph_xlu_reduce``, 23 of 43 branches). Each is
+exercised by a list that did not run, so no test was added for them. Three
+state-machine defaults of the load-store queue are excluded.
+
 Invariants
 ----------
 
