@@ -695,7 +695,10 @@ module sph_lsq_load_tb;
       longint unsigned line;
       if (!insn.active[e]) continue;
       line = insn.addr[e] / LineBytes * LineBytes;
-      if (!insn.requested.exists(line)) begin
+
+      // Address generation must have passed the micro-op, but a sorter group of higher rows
+      // may still be on its way to AR, so only the rows up to this one must be requested
+      if (insn.row_of(e) <= row && !insn.requested.exists(line)) begin
         fail($sformatf(
              "load %0d micro-op %0d row %0d group %0d posted before element %0d was requested",
              insn.number,
