@@ -622,13 +622,13 @@ package sph_ref_pkg;
       if (!write) return result;
       if (csr != CsrVstart) return result_illegal();
 
-      // Write vstart, keeping the bits of an element index
+      // Write vstart. It keeps log2(VLEN) bits, because a vs8r.v counts it in bytes.
       case (funct3[1:0])
         2'b01:   written = source;
         2'b10:   written = ctx_vstart[ctx] | source;
         default: written = ctx_vstart[ctx] & ~source;
       endcase
-      ctx_vstart[ctx] = int'(written & longint'(VlMax - 1));
+      ctx_vstart[ctx] = int'(written & longint'(Vlen - 1));
       return result;
     endfunction
 
@@ -1642,6 +1642,8 @@ package sph_ref_pkg;
           default: addr = req.rs1 + i * data_size;
         endcase
 
+        // Check a store here, once, against the window in force when it is issued. The drain
+        // writes every element that passed, even if the window shrinks before it.
         cause = address_fault(ctx, addr, data_size, store);
 
         // Take a bus error only where the window and alignment allow the read
@@ -1916,6 +1918,10 @@ package sph_ref_pkg;
 
     static function bit [31:0] vmv_x_s(int rd, int vs2);
       return opv(F6Wxunary0, Opmvv, rd, vs2, 0, 1'b1);
+    endfunction
+
+    static function bit [31:0] vmand_mm(int vd, int vs2, int vs1);
+      return opv(F6Mand, Opmvv, vd, vs2, vs1);
     endfunction
 
     // Shifts, min and max
