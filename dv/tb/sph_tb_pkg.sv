@@ -233,6 +233,9 @@ package sph_tb_pkg;
     int b_lat_max = -1;
     int interleave_pct = 0;
 
+    // AW ready held low while set
+    bit aw_blocked = 0;
+
     sph_tb_rd_txn rd_wait[$];
     sph_tb_rd_txn rd_cur;
     bit rd_busy[int unsigned];
@@ -549,7 +552,7 @@ package sph_tb_pkg;
       axi_b_t b;
 
       ar_ready = $urandom_range(99, 0) < ready_pct;
-      aw_ready = $urandom_range(99, 0) < ready_pct;
+      aw_ready = !aw_blocked && $urandom_range(99, 0) < ready_pct;
       w_ready  = $urandom_range(99, 0) < ready_pct;
 
       // Read data in any order of bursts, switching bursts between beats when asked
