@@ -67,6 +67,35 @@ Directed tests
        active elements below it must have been written and no byte at or
        above it, before the handler grows the window and the core resumes
        from vstart. Seeds 1 to 3
+   * - ``mem_mask_offsets``
+     - ``vlm.v`` from line offsets 0 to 3 and 60 to 63 with vl not a
+       multiple of 8, half of them from a vstart above 0, each followed by a
+       dependent ``vmand.mm`` and a ``vsm.v`` from the same offset. Two of
+       them get SLVERR on their second line and two fault on the window
+       inside the body. Each trap must report the faulting byte in vstart,
+       and the load is resumed from it. The bytes of every mask register
+       outside the body must keep their old values. Seeds 1 to 3
+   * - ``mem_whole_store_vstart``
+     - ``vs4r.v`` and two ``vs8r.v`` faulting on the window past byte 1,023
+       (large build) or 255 (small build). The response and a ``csrr`` of
+       vstart must give the faulting byte, the bytes below it must be
+       written and none above it before the core issues the store again,
+       and that store must write each remaining byte exactly once. Seeds 1
+       to 3
+   * - ``mem_store_check_once``
+     - A ``vsuxei64.v``, a ``vsse64.v`` and a ``vse64.v`` commit while AW is
+       held low, then the window bound is lowered below part of each, and AW
+       is released. Every element must be written, with no trap and no
+       imprecise error. A ``vsuxei64.v`` issued after the window write must
+       trap at its first element past the new bound. Seeds 1 to 3
+   * - ``mem_load_error_rows``
+     - ``vle64.v`` at LMUL 1 and 8, each followed by a dependent
+       ``vfmacc.vv``. Every line of the load is held until all are
+       requested, the memory model then returns them from the highest down,
+       and a line of a lower row returns SLVERR last. The load must trap at
+       the lowest element of that line with the elements below it loaded and
+       the rest of the destination unchanged. The ``vfmacc.vv`` must get no
+       response and leave its destination unchanged. Seeds 1 and 2
    * - ``fault_with_younger_vset``
      - A load faulting at element 100 with a younger vsetvli already
        accepted, resumed with the vtype the trap left
