@@ -82,7 +82,7 @@ Directed tests
        written and none above it before the core issues the store again,
        and that store must write each remaining byte exactly once. Seeds 1
        to 3
-   * - ``mem_store_check_once``
+   * - ``mem_store_window_lowered``
      - A ``vsuxei64.v``, a ``vsse64.v`` and a ``vse64.v`` commit while AW is
        held low, then the window bound is lowered below part of each, and AW
        is released. Every element must be written, with no trap and no

@@ -565,7 +565,7 @@ package sph_tests_fault_pkg;
   endclass
 
   // Stores that passed their check drain whole after the window shrinks
-  class sph_test_store_check_once extends sph_mem_fault_test;
+  class sph_test_store_window_lowered extends sph_mem_fault_test;
     localparam int CommitLimit = 20000;
     localparam longint unsigned BoundArea = 64'hB_8000;
 
@@ -867,7 +867,7 @@ package sph_tests_fault_pkg;
     sph_test_load_error_late load_error_late;
     sph_test_mask_offsets mask_offsets;
     sph_test_whole_store_vstart whole_store_vstart;
-    sph_test_store_check_once store_check_once;
+    sph_test_store_window_lowered store_window_lowered;
     sph_test_load_error_rows load_error_rows;
     case (name)
       "mem_store_window": begin
@@ -886,9 +886,9 @@ package sph_tests_fault_pkg;
         whole_store_vstart = new(name, vif);
         return whole_store_vstart;
       end
-      "mem_store_check_once": begin
-        store_check_once = new(name, vif);
-        return store_check_once;
+      "mem_store_window_lowered": begin
+        store_window_lowered = new(name, vif);
+        return store_window_lowered;
       end
       "mem_load_error_rows": begin
         load_error_rows = new(name, vif);
