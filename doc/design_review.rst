@@ -392,9 +392,9 @@ test.
      - vstart is log2(VLEN) bits (12 on the large build, 10 on the small
        build) in decode, the ROB's next and committed vstart, the flush,
        the completion response and the fault element of ``lsq_done_t``.
-     - ``mem_whole_store_vstart``, a ``vs8r.v`` faulting at byte 3,000 and
-       a ``vs4r.v`` at byte 1,540 on the large build, both resumed from
-       vstart.
+     - ``mem_whole_store_far_fault``, a ``vs8r.v`` faulting at byte 3,000
+       and a ``vs4r.v`` at byte 1,540 on the large build, both resumed from
+       vstart, and ``mem_whole_store_vstart``.
    * - 31
      - A ``vsuxei64`` passes its window check, then an APB write lowers the
        window bound before the store drains. The drain drops the elements
@@ -404,9 +404,9 @@ test.
      - Stores are checked before commit only. The drain no longer reads the
        window and writes every element that passed, and the interface guide
        (section "Registers") and the memory ordering guide state the rule.
-     - ``mem_store_window_lowered``, which lowers the bound by APB after a
-       ``vsuxei64``, a ``vsse64`` and a ``vse64`` have committed and before
-       they drain.
+     - ``mem_store_window_after_check`` and ``mem_store_window_lowered``,
+       which lower the bound by APB after a ``vsuxei64``, a ``vsse64`` and a
+       ``vse64`` have committed and before they drain.
    * - 32
      - The rename and RS select bounds let each other context spend a full
        refill before the victim, while the cross-lane term allows one more
