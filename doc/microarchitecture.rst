@@ -829,7 +829,9 @@ slot of every 64-byte line, and its ``line_members`` has one bit per slot of
 that line. For a store group, a slot whose address equals a later slot's
 address and whose element number is lower has ``dup_drop`` set and is left
 out of ``line_members``. ``min_addr`` and ``max_addr`` are the lowest and
-highest valid addresses. A group never mixes contexts.
+highest valid addresses. A group never mixes contexts. The sorter's ready
+is low in reset and in the first cycle after it, and high in every later
+cycle in which its output is free.
 
 Reads in flight at a flush
 --------------------------

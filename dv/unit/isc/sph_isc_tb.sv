@@ -393,6 +393,18 @@ module sph_isc_tb;
     $display("sorter testbench, seed %0d, %0d contexts", seed, NumCtx);
     $fflush();
 
+    // Offer a group in the first cycle after reset, which the sorter may refuse
+    in_valid = 1'b1;
+    in_group = make_group(0);
+    @(posedge clk);
+    #0.2;
+    if (accepted != 0) begin
+      $display("[%0t] first cycle after reset: group taken", $time);
+      in_group = make_group(1);
+    end else begin
+      $display("[%0t] first cycle after reset: group refused", $time);
+    end
+
     // A group a cycle with the output always taken
     taken = 0;
     offered = 0;
