@@ -866,12 +866,12 @@ Large build, seed 1, in Verilator.
        90.6% of the four-context total
      - No target
    * - Isolation
-     - Victim 99th percentile 167 cycles, median 151, against 121 unloaded,
-       1.38 times. Its load micro-ops wait at rename for shared RS entries
+     - Victim 99th percentile 169 cycles, median 146, against 118 unloaded,
+       1.43 times. On the previous RTL, 167 against 121 (1.38 times), its load micro-ops wait at rename for shared RS entries
        in 60% of its busy cycles
      - Met
    * - Isolation beside strided loads instead of gathers
-     - Victim 99th percentile 166 cycles against 121 unloaded, 1.37 times
+     - Victim 99th percentile 165 cycles against 118 unloaded, 1.40 times
      - No target
    * - Coalescing
      - 0.800 requests per distinct line, 16,547 ARs for 20,674 lines in
