@@ -863,7 +863,7 @@ Large build, seed 1, in Verilator.
    * - Fairness, four contexts on the throughput loop with its store
        (``kernel=loop``)
      - At most 0.3% off each share. With context 3 idle, the three commit
-       90.6% of the four-context total
+       87.7% of the four-context total
      - No target
    * - Isolation
      - Victim 99th percentile 169 cycles, median 146, against 118 unloaded,
@@ -878,10 +878,10 @@ Large build, seed 1, in Verilator.
        1,899 groups. The ARs carry 20,674 beats, one per distinct line
      - Met
    * - Mixed, SEW 32 loop on contexts 0 and 2 against SEW 64 on 1 and 3
-     - Shares 0.182, 0.091, 0.364 and 0.363, up to 45.7% off
+     - Shares 0.182, 0.091, 0.364 and 0.362, up to 46.0% off
      - No target
    * - Mixed, gathers on contexts 0 and 2 against the SEW 64 loop on 1 and 3
-     - Shares 0.010, 0.231, 0.016 and 0.743, up to 93.6% off
+     - Shares 0.010, 0.217, 0.016 and 0.757, up to 93.5% off
      - No target
 
 The single-context loop commits about half of the FMAs the lanes can do.
