@@ -712,9 +712,9 @@ module sph_lane_group
       .stale_o      (t_stale)
   );
 
-  // Priority is cross-lane read, read-modify-write, partial load rows, then
-  // the collector and the transfer row, which take turns after a conflict. A
-  // read of a word that a pending load write still holds waits for the write.
+  // Priority is cross-lane read, read-modify-write, partial load rows, the
+  // collector, then the transfer row, which goes first only after a long wait.
+  // A read of a word that a pending load write still holds waits for the write.
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
       base_busy[b] = (xr_q.valid && (xr_bank == bank_t'(b))) ||

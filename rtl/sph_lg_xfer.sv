@@ -31,6 +31,10 @@ module sph_lg_xfer
     output logic       [NumCtx-1:0] stale_o
 );
 
+  // Cycles a transfer row yields banks to the collector before it takes one
+  localparam int WaitLimit = 8;
+  localparam int WaitW = $clog2(WaitLimit + 1);
+
   lg_xfer_t skid_q;
   lg_xfer_t skid_d;
   logic skid_en;
@@ -45,7 +49,8 @@ module sph_lg_xfer
   logic req;
   logic pri_go;
   logic go;
-  logic first_q;
+  logic first;
+  logic [WaitW-1:0] wait_q;
   lg_xfer_t data_q;
   lg_xfer_t data_d;
   xfer_data_t xfer_q;
@@ -89,19 +94,22 @@ module sph_lg_xfer
     end
   end
 
-  // Read the row, ahead of the collector in the cycle after it lost a bank to
-  // it. The read skips the flush check, and the data stage drops a flushed row.
+  // Read the row from a bank that the collector leaves idle, so that a store
+  // row never costs an arithmetic row. After WaitLimit cycles of waiting the
+  // row goes ahead of the collector once, to bound its wait. The read skips
+  // the flush check, and the data stage drops a flushed row.
   assign held = hold_valid_i && (hold_preg_i == step_q.src) && (hold_row_i == step_q.row);
   assign req = step_q.valid && !held;
   assign rd_bank_o = bank_of(step_q.src, step_q.row);
   assign rd_addr_o = addr_of(step_q.src);
   assign pri_go = req && !rd_busy_i[rd_bank_o];
-  assign go = first_q ? pri_go : (pri_go && !rd_taken_i[rd_bank_o]);
+  assign first = (wait_q == WaitW'(WaitLimit));
+  assign go = first ? pri_go : (pri_go && !rd_taken_i[rd_bank_o]);
   assign rd_en_o = go;
 
   always_comb begin
     rd_first_o = '0;
-    rd_first_o[rd_bank_o] = first_q && pri_go;
+    rd_first_o[rd_bank_o] = first && pri_go;
   end
 
   // Send the data the cycle after the read
@@ -124,16 +132,17 @@ module sph_lg_xfer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      skid_q  <= '0;
-      step_q  <= '0;
-      data_q  <= '0;
-      xfer_q  <= '0;
-      first_q <= 1'b0;
+      skid_q <= '0;
+      step_q <= '0;
+      data_q <= '0;
+      xfer_q <= '0;
+      wait_q <= '0;
     end else begin
       if (skid_en) skid_q <= skid_d;
       if (take) step_q <= step_d;
-      data_q  <= data_d;
-      first_q <= req && !go;
+      data_q <= data_d;
+      if (!req || go) wait_q <= '0;
+      else if (!first) wait_q <= wait_q + WaitW'(1);
       if (xfer_d.valid || xfer_q.valid) xfer_q <= xfer_d;
     end
   end

@@ -20,10 +20,12 @@ package sph_tests_lanes_pkg;
     lane_steps[lg]++;
   endfunction
 
-  // Back-to-back vfmacc.vv at LMUL 8 with every operand already loaded
+  // Back-to-back vfmacc.vv at LMUL 8 with every operand already loaded, alone and
+  // interleaved with stores of one of their sources
   class sph_test_lane_rate extends sph_tb_test;
     localparam int NumFmacc = 16;
     localparam int MinRatePct = 95;
+    localparam longint unsigned StoreOffset = 64'h1_0000;
 
     function new(string name, virtual sph_tb_if vif);
       super.new(name, vif);
@@ -43,20 +45,26 @@ package sph_tests_lanes_pkg;
       add(0, rvv::vle(64, 24, 11), base + 2 * bytes);
     endfunction
 
-    virtual task body();
+    // Count FMA row steps over one batch of accumulations and check the rate
+    task run_batch(string label, bit with_stores);
       longint unsigned base = ctx_base(0);
       int expected = NumFmacc * 8 * RowsPerReg;
 
-      // Load the operands and wait for them
-      sph_tb_log::info("loading v8, v16 and v24");
-      start_cores();
-      wait_cores();
-
-      // Run the accumulations while counting steps
-      sph_tb_log::info($sformatf("issuing %0d vfmacc.vv at SEW 64, LMUL 8", NumFmacc));
+      sph_tb_log::info($sformatf(
+                       "issuing %0d vfmacc.vv at SEW 64, LMUL 8%s",
+                       NumFmacc,
+                       with_stores ? ", each followed by a vse64 at LMUL 4 of v8" : ""
+                       ));
       foreach (lane_steps[g]) lane_steps[g] = 0;
       lane_counting = 1;
-      for (int i = 0; i < NumFmacc; i++) add(0, rvv::vfmacc_vv(24, 8, 16), 0, 0, 0, i % 5);
+      for (int i = 0; i < NumFmacc; i++) begin
+        add(0, rvv::vfmacc_vv(24, 8, 16), 0, 0, 0, i % 5);
+        if (with_stores) begin
+          add(0, rvv::vsetvli(5, 10, 64, 4), vlmax(64, 4));
+          add(0, rvv::vse(64, 8, 13), base + StoreOffset + longint'(i) * group_bytes(4));
+          add(0, rvv::vsetvli(5, 10, 64, 8), vlmax(64, 8));
+        end
+      end
       wait_cores();
       lane_counting = 0;
 
@@ -65,7 +73,8 @@ package sph_tests_lanes_pkg;
         longint unsigned cycles = lane_last[g] - lane_first[g] + 1;
         int rate_pct = lane_steps[g] == 0 ? 0 : int'(longint'(lane_steps[g]) * 1000 / cycles);
         sph_tb_log::info($sformatf(
-                         "lane group %0d: %0d FMA row steps in %0d cycles, %0d.%03d per cycle",
+                         "%s, lane group %0d: %0d FMA row steps in %0d cycles, %0d.%03d per cycle",
+                         label,
                          g,
                          lane_steps[g],
                          cycles,
@@ -74,11 +83,26 @@ package sph_tests_lanes_pkg;
                          ));
         if (lane_steps[g] != expected)
           sph_tb_log::fail(
-              $sformatf("lane group %0d took %0d steps, expected %0d", g, lane_steps[g], expected));
+              $sformatf(
+              "%s: lane group %0d took %0d steps, expected %0d", label, g, lane_steps[g], expected
+              ));
         else if (rate_pct < MinRatePct * 10)
-          sph_tb_log::fail($sformatf("lane group %0d ran below 0.%0d rows per cycle", g, MinRatePct
-                           ));
+          sph_tb_log::fail(
+              $sformatf("%s: lane group %0d ran below 0.%0d rows per cycle", label, g, MinRatePct));
       end
+    endtask
+
+    virtual task body();
+      longint unsigned base = ctx_base(0);
+
+      // Load the operands and wait for them
+      sph_tb_log::info("loading v8, v16 and v24");
+      start_cores();
+      wait_cores();
+
+      // Accumulate alone, then beside store transfer rows that read v8's banks
+      run_batch("FMA alone", 1'b0);
+      run_batch("FMA with stores", 1'b1);
 
       add(0, rvv::vse(64, 24, 13), base + 3 * group_bytes(8));
       add_dump(0, base + WinSize - dump_bytes());
