@@ -94,21 +94,26 @@ def main():
     parser.add_argument("--seed", type=int, default=20261220)
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--table", default="dv/mutants/table.tsv")
+    parser.add_argument("--unit", default="", help="draw from this unit only")
+    parser.add_argument("--kinds", default="control,data",
+                        help="kinds to draw, count split evenly between them")
     args = parser.parse_args()
 
     root = pathlib.Path(".")
     table = pathlib.Path(args.table)
     existing = table.read_text().splitlines()[1:] if table.exists() else []
     taken = {(r.split("\t")[2], r.split("\t")[3]) for r in existing}
-    rows = [r for r in candidates(root) if (r[1], str(r[2])) not in taken]
+    rows = [r for r in candidates(root) if (r[1], str(r[2])) not in taken
+            and (not args.unit or r[0] == args.unit)]
     keys = [f"{r[1]}:{r[2]}" for r in rows]
     by_key = dict(zip(keys, rows))
 
-    # Draw half control, half data lines
+    # Draw the count evenly over the kinds, half control and half data by default
     picked = []
-    for kind in ("control", "data"):
+    kinds = args.kinds.split(",")
+    for kind in kinds:
         pool = [k for k in keys if by_key[k][3] == kind]
-        picked += shuf(pool, args.seed, args.count // 2)
+        picked += shuf(pool, args.seed, args.count // len(kinds))
     print(f"drew {len(picked)} lines from {len(keys)} candidates")
 
     header = "id\tunit\tfile\tline\tkind\told\tnew\ttest\twaiver"
