@@ -26,16 +26,16 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall lint/verilator.vlt --top-module
 VERILATOR_TB := $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal \
 	-Wno-lint -Wno-style --top-module sph_tb -CFLAGS -O1 -x-assign unique -x-initial unique
 
-.PHONY: all ci lint lint-format test test-header test-fpu test-store test-lane-group test-isc test-lsq-load test-verilator test-sim elab coverage clean coalescing \
+.PHONY: all ci lint lint-format test test-header test-fpu test-store test-lane-group test-isc test-lsq-load test-verilator test-sim elab coverage clean coalescing formal \
 	$(addprefix test-verilator-,$(BUILDS)) $(addprefix test-sim-,$(BUILDS)) $(addprefix lint-,$(BUILDS)) \
 	$(addprefix elab-,$(BUILDS))
 
 all: ci
 
-# Until every feature of the first release is built, CI runs lint, test, elab and the mutants
+# CI runs lint, the tests with coverage recorded on one build, elab, the proofs and the mutants
 ci:
-	@rm -rf $(BUILD)/results
-	$(MAKE) lint test elab mutants
+	@rm -rf $(BUILD)/results $(COV_DAT_DIR)
+	$(MAKE) lint test coverage-report elab formal mutants
 	@$(PYTHON) dv/summary.py $(BUILD)/results
 
 # Lint both builds and check the formatting
@@ -63,6 +63,14 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@echo "elab: $* build"
 	$(ELAB_CMD) $(ELAB_MODELS_FLAG) $(shell cat $(MODELS_F)) -f $(RTL_$*)
 
+# The Verilator runs of one build record line, branch and cover-point coverage as they test
+COVER_BUILD ?= small
+COV_DIR := $(BUILD)/coverage
+COV_DAT_DIR := $(abspath $(COV_DIR))/dat
+COV_FLAGS := --coverage-line --coverage-user dv/coverage.vlt
+cov_build = $(if $(filter $(1),$(COVER_BUILD)),$(COV_FLAGS))
+cov_run = $(if $(filter $(1),$(COVER_BUILD)),+verilator+coverage+file+$(COV_DAT_DIR)/$(2).dat)
+
 # Self-checking tests in Verilator and in the simulator, both builds
 test: test-header test-fpu test-store test-lane-group test-isc test-lsq-load test-verilator test-sim
 
@@ -79,9 +87,11 @@ $(FPU_VECTORS):
 test-fpu: $(FPU_VECTORS)
 	@mkdir -p $(BUILD)/fpu_tb
 	@echo "test: FP units, verilator"
-	$(VERILATOR_FPU) -Mdir $(BUILD)/fpu_tb/verilator -o sim -f $(FPU_TB_F) \
+	$(VERILATOR_FPU) $(COV_FLAGS) -Mdir $(BUILD)/fpu_tb/verilator -o sim -f $(FPU_TB_F) \
 	  > $(BUILD)/fpu_tb/verilator_build.log 2>&1 || { tail -40 $(BUILD)/fpu_tb/verilator_build.log; exit 1; }
-	$(BUILD)/fpu_tb/verilator/sim +seed=$(FPU_SEED) +verilator+rand+reset+2 +verilator+seed+$(FPU_SEED)
+	@mkdir -p $(COV_DAT_DIR)
+	$(BUILD)/fpu_tb/verilator/sim +seed=$(FPU_SEED) +verilator+rand+reset+2 +verilator+seed+$(FPU_SEED) \
+	  +verilator+coverage+file+$(COV_DAT_DIR)/fpu.dat
 	@echo "test: FP units, simulator"
 	$(call SIM_UNIT_RUN,sph_fpu_tb,$(FPU_SEED),$(BUILD)/fpu_tb/cache) -f $(FPU_TB_F) +seed=$(FPU_SEED)
 	@mkdir -p $(BUILD)/results && echo "2 0" > $(BUILD)/results/fpu.txt
@@ -100,9 +110,12 @@ test-store: $(addprefix test-store-,$(BUILDS))
 $(addprefix test-store-,$(BUILDS)): test-store-%:
 	@mkdir -p $(BUILD)/store_tb_$*
 	@echo "test: store path, $* build, verilator"
-	$(VERILATOR_STORE) $(DEFINE_$*) -Mdir $(BUILD)/store_tb_$*/verilator -o sim -f $(STORE_TB_F) \
-	  > $(BUILD)/store_tb_$*/verilator_build.log 2>&1 || { tail -40 $(BUILD)/store_tb_$*/verilator_build.log; exit 1; }
-	$(BUILD)/store_tb_$*/verilator/sim +seed=$(STORE_SEED) +verilator+rand+reset+2 +verilator+seed+$(STORE_SEED)
+	$(VERILATOR_STORE) $(DEFINE_$*) $(call cov_build,$*) -Mdir $(BUILD)/store_tb_$*/verilator -o sim \
+	  -f $(STORE_TB_F) > $(BUILD)/store_tb_$*/verilator_build.log 2>&1 \
+	  || { tail -40 $(BUILD)/store_tb_$*/verilator_build.log; exit 1; }
+	@mkdir -p $(COV_DAT_DIR)
+	$(BUILD)/store_tb_$*/verilator/sim +seed=$(STORE_SEED) +verilator+rand+reset+2 +verilator+seed+$(STORE_SEED) \
+	  $(call cov_run,$*,store)
 	@echo "test: store path, $* build, simulator"
 	$(call SIM_UNIT_RUN,sph_store_tb,$(STORE_SEED),$(BUILD)/store_tb_$*/cache) $(DEFINE_$*) -f $(STORE_TB_F) \
 	  +seed=$(STORE_SEED)
@@ -124,14 +137,15 @@ test-lane-group: $(addprefix test-lane-group-,$(BUILDS))
 
 # Run both simulators even when the first one fails
 $(addprefix test-lane-group-,$(BUILDS)): test-lane-group-%: $(LG_VECTORS)/fma.vec
-	@mkdir -p $(BUILD)/lane_group_tb_$*/obj
+	@mkdir -p $(BUILD)/lane_group_tb_$*/obj $(COV_DAT_DIR)
 	@status=0; \
 	$(PYTHON) dv/run_tests.py --label lane-group-verilator-$* --list $(LG_TESTS) --known $(KNOWN) \
 	  --seeds $(SEEDS) --jobs $(JOBS) --log-dir $(BUILD)/lane_group_tb_$*/verilator \
 	  --summary $(BUILD)/results/lane-group-verilator-$*.txt \
-	  --build "$(VERILATOR_LG) $(DEFINE_$*) -Mdir $(BUILD)/lane_group_tb_$*/obj -o sim -f $(LG_TB_F)" \
+	  --build "$(VERILATOR_LG) $(DEFINE_$*) $(call cov_build,$*) -Mdir $(BUILD)/lane_group_tb_$*/obj -o sim \
+	    -f $(LG_TB_F)" \
 	  --run "$(BUILD)/lane_group_tb_$*/obj/sim +test={test} +seed={seed} +vectors=$(LG_VECTORS) \
-	    +verilator+rand+reset+2 +verilator+seed+{seed}" || status=1; \
+	    +verilator+rand+reset+2 +verilator+seed+{seed} $(call cov_run,$*,lg-{test}-{seed})" || status=1; \
 	$(PYTHON) dv/run_tests.py --label lane-group-sim-$* --list $(LG_TESTS) --known $(KNOWN) \
 	  --seeds $(SEEDS) --jobs $(JOBS) --log-dir $(BUILD)/lane_group_tb_$*/sim \
 	  --summary $(BUILD)/results/lane-group-sim-$*.txt --build "true" \
@@ -153,15 +167,17 @@ test-lsq-load: $(addprefix test-unit-lsq_load-,$(BUILDS))
 test-unit-%: UNIT = $(word 1,$(subst -, ,$*))
 test-unit-%: UNIT_BUILD = $(word 2,$(subst -, ,$*))
 test-unit-%:
-	@mkdir -p $(BUILD)/$*
+	@mkdir -p $(BUILD)/$* $(COV_DAT_DIR)
 	@status=0; \
 	$(PYTHON) dv/run_tests.py --label $*-verilator --list dv/unit/$(UNIT)/list.txt --known $(KNOWN) \
 	  --seeds $(UNIT_SEEDS) --jobs $(JOBS) --log-dir $(BUILD)/$*/verilator_logs \
 	  --summary $(BUILD)/results/$*-verilator.txt \
-	  --build "$(VERILATOR_UNIT) $(DEFINE_$(UNIT_BUILD)) --top-module $(UNIT_TOP_$(UNIT)) \
-	    -Mdir $(BUILD)/$*/verilator -o sim -f dv/unit/$(UNIT)/$(UNIT_TOP_$(UNIT)).f" \
+	  --build "$(VERILATOR_UNIT) $(DEFINE_$(UNIT_BUILD)) $(call cov_build,$(UNIT_BUILD)) \
+	    --top-module $(UNIT_TOP_$(UNIT)) -Mdir $(BUILD)/$*/verilator -o sim \
+	    -f dv/unit/$(UNIT)/$(UNIT_TOP_$(UNIT)).f" \
 	  --run "$(BUILD)/$*/verilator/sim +test={test} +seed={seed} \
-	    +verilator+rand+reset+2 +verilator+seed+{seed}" || status=1; \
+	    +verilator+rand+reset+2 +verilator+seed+{seed} $(call cov_run,$(UNIT_BUILD),$(UNIT)-{test}-{seed})" \
+	  || status=1; \
 	$(PYTHON) dv/run_tests.py --label $*-sim --list dv/unit/$(UNIT)/list.txt --known $(KNOWN) \
 	  --seeds $(UNIT_SEEDS) --jobs $(JOBS) --log-dir $(BUILD)/$*/sim_logs \
 	  --summary $(BUILD)/results/$*-sim.txt --build "true" \
@@ -179,12 +195,13 @@ test-verilator: $(addprefix test-verilator-,$(BUILDS))
 test-sim: $(addprefix test-sim-,$(BUILDS))
 
 $(addprefix test-verilator-,$(BUILDS)): test-verilator-%:
+	@mkdir -p $(COV_DAT_DIR)
 	$(PYTHON) dv/run_tests.py --label verilator-$* --list $(TESTS) --known $(KNOWN) \
 	  --seeds $(SEEDS) --jobs $(JOBS) --log-dir $(BUILD)/verilator_$* --summary $(BUILD)/results/verilator-$*.txt \
-	  --build "$(VERILATOR_TB) -Mdir $(BUILD)/verilator_$*/obj -o sim \
+	  --build "$(VERILATOR_TB) $(call cov_build,$*) -Mdir $(BUILD)/verilator_$*/obj -o sim \
 	    -f $(RTL_$*) -f $(CHECK_F) -f $(MODELS_F) -f $(TB_F) $(TB_C)" \
 	  --run "$(BUILD)/verilator_$*/obj/sim +test={test} +seed={seed} \
-	    +verilator+rand+reset+2 +verilator+seed+{seed}"
+	    +verilator+rand+reset+2 +verilator+seed+{seed} $(call cov_run,$*,top-{test}-{seed})"
 
 $(addprefix test-sim-,$(BUILDS)): test-sim-%:
 	$(PYTHON) dv/run_tests.py --label sim-$* --list $(TESTS) --known $(KNOWN) \
@@ -208,76 +225,27 @@ coalescing:
 	    +csr_file=$(abspath $(COALESCING_DIR))/streams.hex"; \
 	status=$$?; grep -h "coalescing:" $(COALESCING_DIR)/mem_coalescing.seed1.log; exit $$status
 
-# Line, branch and cover-point coverage of the RTL on the large build: every top-level list and the
-# unit testbenches, merged. Each part records its exit status, so that one failing part still leaves
-# the others' data for the report.
-COV_DIR := $(BUILD)/coverage
-COV_DAT_DIR := $(abspath $(COV_DIR))/dat
-COV_FLAGS := --coverage-line --coverage-user --output-groups 0 dv/coverage.vlt -CFLAGS -O0
-COV_PARTS := top lane-group store fpu unit-isc unit-lsq_load
+# Line, branch and cover-point coverage of the RTL, merged from the instrumented runs of make test.
+# Every part must have left data, so that a part that did not run fails the report.
+COV_PARTS := top lg isc lsq_load store fpu
 
-.PHONY: coverage-report $(addprefix coverage-,$(COV_PARTS))
+.PHONY: coverage-report
 
-coverage: $(addprefix coverage-,$(COV_PARTS))
+coverage:
+	@rm -rf $(COV_DAT_DIR)
+	@$(MAKE) --no-print-directory test
 	@$(MAKE) --no-print-directory coverage-report
 
 coverage-report:
+	@mkdir -p $(COV_DIR) $(BUILD)/results
 	@status=0; for part in $(COV_PARTS); do \
-	  code=$$(cat $(COV_DIR)/$$part.status 2>/dev/null || echo missing); \
-	  echo "coverage: $$part exit status $$code"; [ "$$code" = 0 ] || status=1; \
+	  count=$$(ls $(COV_DAT_DIR)/$$part*.dat 2>/dev/null | wc -l); \
+	  echo "coverage: $$part, $$count data files"; [ "$$count" -gt 0 ] || status=1; \
 	done; \
 	$(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $(COV_DAT_DIR)/*.dat || status=1; \
-	$(PYTHON) dv/coverage_report.py $(COV_DIR)/merged.dat --uncovered $(COV_DIR)/uncovered.txt \
-	  || status=1; exit $$status
-
-coverage-top:
-	@mkdir -p $(COV_DAT_DIR) && rm -f $(COV_DAT_DIR)/top.*.dat
-	@$(PYTHON) dv/run_tests.py --label coverage-top --list $(TESTS) --known $(KNOWN) \
-	  --seeds $(SEEDS) --jobs $(JOBS) --timeout 1800 --log-dir $(COV_DIR)/top \
-	  --build "$(VERILATOR_TB) $(COV_FLAGS) -Mdir $(COV_DIR)/top/obj -o sim \
-	    -f $(RTL_large) -f $(CHECK_F) -f $(MODELS_F) -f $(TB_F) $(TB_C)" \
-	  --run "$(COV_DIR)/top/obj/sim +test={test} +seed={seed} +verilator+rand+reset+2 \
-	    +verilator+seed+{seed} +verilator+coverage+file+$(COV_DAT_DIR)/top.{test}.{seed}.dat"; \
-	echo $$? > $(COV_DIR)/top.status
-
-coverage-lane-group: $(LG_VECTORS)/fma.vec
-	@mkdir -p $(COV_DAT_DIR) && rm -f $(COV_DAT_DIR)/lg.*.dat
-	@$(PYTHON) dv/run_tests.py --label coverage-lane-group --list $(LG_TESTS) --known $(KNOWN) \
-	  --seeds $(SEEDS) --jobs $(JOBS) --timeout 1800 --log-dir $(COV_DIR)/lane_group \
-	  --build "$(VERILATOR_LG) $(COV_FLAGS) -Mdir $(COV_DIR)/lane_group/obj -o sim -f $(LG_TB_F)" \
-	  --run "$(COV_DIR)/lane_group/obj/sim +test={test} +seed={seed} +vectors=$(LG_VECTORS) \
-	    +verilator+rand+reset+2 +verilator+seed+{seed} \
-	    +verilator+coverage+file+$(COV_DAT_DIR)/lg.{test}.{seed}.dat"; \
-	echo $$? > $(COV_DIR)/lane-group.status
-
-$(addprefix coverage-unit-,isc lsq_load): coverage-unit-%:
-	@mkdir -p $(COV_DAT_DIR) && rm -f $(COV_DAT_DIR)/$*.*.dat
-	@$(PYTHON) dv/run_tests.py --label coverage-$* --list dv/unit/$*/list.txt --known $(KNOWN) \
-	  --seeds $(UNIT_SEEDS) --jobs $(JOBS) --timeout 1800 --log-dir $(COV_DIR)/$* \
-	  --build "$(VERILATOR_UNIT) $(COV_FLAGS) --top-module $(UNIT_TOP_$*) -Mdir $(COV_DIR)/$*/obj \
-	    -o sim -f dv/unit/$*/$(UNIT_TOP_$*).f" \
-	  --run "$(COV_DIR)/$*/obj/sim +test={test} +seed={seed} +verilator+rand+reset+2 \
-	    +verilator+seed+{seed} +verilator+coverage+file+$(COV_DAT_DIR)/$*.{test}.{seed}.dat"; \
-	echo $$? > $(COV_DIR)/unit-$*.status
-
-# The store and FP testbenches run once each and have no list
-coverage-store coverage-fpu: coverage-%:
-	@mkdir -p $(COV_DAT_DIR)/.. $(COV_DIR)/$* && rm -f $(COV_DAT_DIR)/$*.dat
-	@echo "coverage: building the $* testbench"
-	@status=1; \
-	$(VERILATOR_$(call uc,$*)) $(COV_FLAGS) -Mdir $(COV_DIR)/$*/obj -o sim -f $(COV_TB_F_$*) \
-	  > $(COV_DIR)/$*/build.log 2>&1 && \
-	$(COV_DIR)/$*/obj/sim +seed=1 +verilator+rand+reset+2 +verilator+seed+1 \
-	  +verilator+coverage+file+$(COV_DAT_DIR)/$*.dat > $(COV_DIR)/$*/run.log 2>&1 && \
-	grep -q "TEST PASSED" $(COV_DIR)/$*/run.log && status=0; \
-	echo "coverage: $* testbench $$( [ $$status = 0 ] && echo passed || echo failed)"; \
-	echo $$status > $(COV_DIR)/$*.status
-
-uc = $(if $(filter store,$(1)),STORE,FPU)
-COV_TB_F_store := $(STORE_TB_F)
-COV_TB_F_fpu := $(FPU_TB_F)
-
-coverage-fpu: $(FPU_VECTORS)
+	[ $$status = 0 ] && $(PYTHON) dv/coverage_report.py $(COV_DIR)/merged.dat --known $(KNOWN) \
+	  --uncovered $(COV_DIR)/uncovered.txt --summary $(BUILD)/results/coverage.txt || status=1; \
+	[ $$status = 0 ] || echo "0 1" > $(BUILD)/results/coverage.txt; exit $$status
 
 clean:
 	rm -rf $(BUILD)

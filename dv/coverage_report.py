@@ -87,7 +87,15 @@ def main():
     parser.add_argument("--plan", default="doc/test_plan.rst")
     parser.add_argument("--top", type=int, default=15, help="files listed by uncovered lines")
     parser.add_argument("--uncovered", default="", help="file that receives every uncovered line")
+    parser.add_argument("--known", default="", help="known issues; coverage_lines, coverage_branches "
+                        "and coverage_points name a goal that is missed and listed")
+    parser.add_argument("--summary", default="", help="file that receives 'passed failed'")
     args = parser.parse_args()
+    known = set()
+    if args.known and pathlib.Path(args.known).exists():
+        for entry in pathlib.Path(args.known).read_text().splitlines():
+            if entry.strip() and not entry.startswith("#"):
+                known.add(entry.split()[0])
 
     try:
         points = read_points(args.data)
@@ -201,11 +209,23 @@ def main():
     for entry in stale:
         print(f"exclusion on line {entry} of {args.exclude} matches no line")
 
-    checks = [line_pct >= args.goal, branch_pct >= args.goal, not missed_covers, not stale]
-    print(f"goal {args.goal:.0f}%: lines {'met' if checks[0] else 'missed'}, "
-          f"branches {'met' if checks[1] else 'missed'}")
-    print(f"{sum(checks)} passed, {len(checks) - sum(checks)} failed")
-    return 0 if all(checks) else 1
+    checks = [("coverage_lines", line_pct >= args.goal),
+              ("coverage_branches", branch_pct >= args.goal),
+              ("coverage_points", not missed_covers),
+              ("coverage_exclusions", not stale)]
+    print(f"goal {args.goal:.0f}%: lines {'met' if checks[0][1] else 'missed'}, "
+          f"branches {'met' if checks[1][1] else 'missed'}")
+    passed = sum(1 for _, ok in checks if ok)
+    unlisted = [name for name, ok in checks if not ok and name not in known]
+    for name, ok in checks:
+        if not ok and name in known:
+            print(f"KNOWN MISS {name}: listed in {args.known}")
+        elif ok and name in known:
+            print(f"{name}: listed as a known issue, now met")
+    print(f"{passed} passed, {len(checks) - passed} failed")
+    if args.summary:
+        pathlib.Path(args.summary).write_text(f"{passed} {len(checks) - passed}\n")
+    return 1 if unlisted else 0
 
 
 if __name__ == "__main__":
