@@ -1,22 +1,22 @@
 [tasks]
 prove
-bmc
+cover
 
 [options]
 prove: mode prove
-prove: depth 1
-bmc: mode bmc
-bmc: depth 11
+prove: depth 2
+cover: mode cover
+cover: depth 12
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -D SPH_BUILD_SMALL sph_pkg.sv sph_issue_pkg.sv sph_wdrr_arb.sv sph_issue_rename.sv sph_issue_rename_formal.sv --top sph_issue_rename_formal -G Depth=9 -G ArchUsed=4 -G Active=1
+read_slang -D SPH_BUILD_SMALL sph_pkg.sv sph_issue_pkg.sv sph_wdrr_arb.sv sph_issue_rename.sv sph_issue_rename_formal.sv --top sph_issue_rename_formal
 prep -top sph_issue_rename_formal
 
 [files]
-../rtl/sph_pkg.sv
+sph_pkg.sv ../build/formal/sizes/rename/sph_pkg.sv
 ../rtl/sph_issue_pkg.sv
 ../rtl/sph_wdrr_arb.sv
 ../rtl/sph_issue_rename.sv

@@ -4,9 +4,7 @@ module sph_issue_rename_formal
   import sph_pkg::*;
   import sph_issue_pkg::*;
 #(
-    parameter int Depth = RobEntries,
-    parameter logic [NumCtx-1:0] Active = '1,
-    parameter int ArchUsed = NumArchRegs
+    parameter int Depth = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -31,7 +29,6 @@ module sph_issue_rename_formal
 );
 
   localparam int CountW = $clog2(Depth + 1);
-  localparam int IdxW = $clog2(Depth);
   localparam int SharedCntW = $clog2(NumSharedRegs + 1);
 
   typedef logic [NumPregs-1:0] preg_vec_t;
@@ -76,30 +73,23 @@ module sph_issue_rename_formal
       .issue_cfg_stall_o     (cfg_stall)
   );
 
+  // Start in reset
   logic started_q = 1'b0;
 
-  // Start in reset
   always_ff @(posedge clk_i) started_q <= 1'b1;
 
   always_comb begin
     if (!started_q) assume (!rst_ni);
   end
 
-  // Keep the inactive contexts idle and rename only the first ArchUsed registers
+  // Rename only the registers of the map
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      assume (int'(crack_i[c].vd) < ArchUsed);
-      if (!Active[c]) begin
-        assume (!crack_valid_i[c]);
-        assume (!commit_i[c]);
-        assume (!commit_other_i[c].valid);
-        assume (!flush_i[c]);
-      end
+      assume (int'(crack_i[c].vd) < NumArchRegs);
     end
   end
 
-  // Hold the configuration after reset
-  // The caps are then fixed, so that a shared allocation can be checked against them.
+  // Hold the configuration after reset, with caps that fit the pool
   ctx_cfg_t [NumCtx-1:0] cfg_q;
   logic cfg_seen_q;
 
@@ -110,28 +100,25 @@ module sph_issue_rename_formal
 
   always_comb begin
     if (started_q) assume (cfg_all_ctx_i == cfg_q);
+    for (int c = 0; c < NumCtx; c++) begin
+      assume (int'(cfg_all_ctx_i[c].preg_shared_cap) <= NumSharedRegs);
+    end
   end
 
-  // Model the reorder buffer as a ring of renamed destinations per context
-  // Micro-ops without a destination change no map, so the ring leaves them out and commits them
-  // as free commit_other_i entries. A commit carries the committed mapping of its register as
-  // old_vd. That is the old_vd given at allocation, because the allocation check below ties it
-  // to the speculative map and every older micro-op has committed by then.
-  logic [NumCtx-1:0][IdxW-1:0] head_q;
-  logic [NumCtx-1:0][IdxW-1:0] tail_q;
+  // Model the reorder buffer as a queue of renamed destinations per context
+  // Entry 0 is the oldest. Micro-ops without a destination change no map, so they are left out
+  // and committed as free commit_other_i entries. A commit carries the committed mapping of its
+  // register as old_vd, which equals the old_vd given at allocation because the allocation
+  // check ties that to the speculative map and every older micro-op has committed by then.
   logic [NumCtx-1:0][CountW-1:0] count_q;
-  logic [NumCtx-1:0][Depth-1:0] live_q;
   areg_t [NumCtx-1:0][Depth-1:0] entry_arch_q;
   preg_t [NumCtx-1:0][Depth-1:0] entry_vd_q;
   map_t [NumCtx-1:0] commit_map_q;
-  map_t [NumCtx-1:0] spec_map_q;
 
   logic [NumCtx-1:0] stage_here;
   logic [NumCtx-1:0] stage_vd;
   logic [NumCtx-1:0] enqueue;
   logic [NumCtx-1:0] dequeue;
-  areg_t [NumCtx-1:0] head_arch;
-  preg_t [NumCtx-1:0] head_vd;
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
@@ -139,8 +126,6 @@ module sph_issue_rename_formal
       stage_vd[c] = stage_here[c] && alloc.vd_valid;
       enqueue[c] = stage_vd[c] && !flush_i[c];
       dequeue[c] = commit_i[c] && (count_q[c] != '0);
-      head_arch[c] = entry_arch_q[c][head_q[c]];
-      head_vd[c] = entry_vd_q[c][head_q[c]];
       rob_full[c] = rob_full_i[c] || ((int'(count_q[c]) + int'(stage_here[c])) >= Depth);
 
       // Commit the oldest destination, or any micro-op without one
@@ -149,57 +134,43 @@ module sph_issue_rename_formal
       if (dequeue[c]) begin
         commit[c].valid = 1'b1;
         commit[c].vd_valid = 1'b1;
-        commit[c].arch_vd = head_arch[c];
-        commit[c].vd = head_vd[c];
-        commit[c].old_vd = commit_map_q[c][head_arch[c]];
+        commit[c].arch_vd = entry_arch_q[c][0];
+        commit[c].vd = entry_vd_q[c][0];
+        commit[c].old_vd = commit_map_q[c][entry_arch_q[c][0]];
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < NumCtx; c++) begin
-      map_t committed;
+      logic [CountW-1:0] left;
 
-      committed = commit_map_q[c];
-      if (dequeue[c]) committed[head_arch[c]] = head_vd[c];
-
+      left = count_q[c] - CountW'(dequeue[c]);
       if (!rst_ni) begin
-        head_q[c]  <= '0;
-        tail_q[c]  <= '0;
         count_q[c] <= '0;
-        live_q[c]  <= '0;
         for (int v = 0; v < NumArchRegs; v++) begin
           commit_map_q[c][v] <= preg_t'(c * PrivRegsPerCtx + v);
-          spec_map_q[c][v]   <= preg_t'(c * PrivRegsPerCtx + v);
         end
       end else begin
-        commit_map_q[c] <= committed;
-        if (flush_i[c]) begin
-          head_q[c]     <= tail_q[c];
-          count_q[c]    <= '0;
-          live_q[c]     <= '0;
-          spec_map_q[c] <= committed;
-        end else begin
-          if (dequeue[c]) begin
-            head_q[c] <= (head_q[c] == IdxW'(Depth - 1)) ? '0 : head_q[c] + IdxW'(1);
-            live_q[c][head_q[c]] <= 1'b0;
+        if (dequeue[c]) begin
+          commit_map_q[c][entry_arch_q[c][0]] <= entry_vd_q[c][0];
+          for (int k = 0; k < Depth - 1; k++) begin
+            entry_arch_q[c][k] <= entry_arch_q[c][k+1];
+            entry_vd_q[c][k]   <= entry_vd_q[c][k+1];
           end
-          if (enqueue[c]) begin
-            tail_q[c] <= (tail_q[c] == IdxW'(Depth - 1)) ? '0 : tail_q[c] + IdxW'(1);
-            live_q[c][tail_q[c]] <= 1'b1;
-            entry_arch_q[c][tail_q[c]] <= alloc.arch_vd;
-            entry_vd_q[c][tail_q[c]] <= alloc.vd;
-            spec_map_q[c][alloc.arch_vd] <= alloc.vd;
-          end
-          count_q[c] <= count_q[c] - CountW'(dequeue[c]) + CountW'(enqueue[c]);
         end
+        if (enqueue[c]) begin
+          entry_arch_q[c][left] <= alloc.arch_vd;
+          entry_vd_q[c][left]   <= alloc.vd;
+        end
+        count_q[c] <= flush_i[c] ? '0 : left + CountW'(enqueue[c]);
       end
     end
   end
 
   // Collect the owners of every register
-  // A register is owned by a committed map entry, by a destination in flight (the ring and
-  // the dispatch stage) or by a free list. dup marks a register reached twice.
+  // An owner is an entry of a committed map, a destination in flight (queue or dispatch stage)
+  // or a free list. dup marks a register reached twice.
   preg_vec_t free_regs;
   preg_vec_t [NumCtx-1:0] owned_regs;
   preg_vec_t [NumCtx-1:0] committed_regs;
@@ -209,7 +180,6 @@ module sph_issue_rename_formal
   logic range_ok;
   map_t [NumCtx-1:0] spec_map;
   logic [NumCtx-1:0] stage_old_ok;
-  logic [NumCtx-1:0] ring_ok;
   logic [NumCtx-1:0][SharedCntW-1:0] shared_held;
   logic [NumCtx-1:0][SharedCntW-1:0] shared_committed;
 
@@ -230,49 +200,36 @@ module sph_issue_rename_formal
 
     for (int c = 0; c < NumCtx; c++) begin
       committed_regs[c] = '0;
-      ring_ok[c] = 1'b1;
-
-      // Committed map, whose entries past ArchUsed keep their reset value
       for (int v = 0; v < NumArchRegs; v++) begin
-        if (v < ArchUsed) begin
-          hit = preg_vec_t'(1) << commit_map_q[c][v];
-          range_ok = range_ok && (commit_map_q[c][v] < preg_t'(NumPregs));
-        end else begin
-          hit = preg_vec_t'(1) << (c * PrivRegsPerCtx + v);
-          range_ok = range_ok && (commit_map_q[c][v] == preg_t'(c * PrivRegsPerCtx + v)) &&
-              (spec_map_q[c][v] == preg_t'(c * PrivRegsPerCtx + v));
-        end
+        hit = preg_vec_t'(1) << commit_map_q[c][v];
+        range_ok = range_ok && (int'(commit_map_q[c][v]) < NumPregs);
         dup = dup | (seen & hit);
         seen = seen | hit;
         committed_regs[c] = committed_regs[c] | hit;
       end
       owned_regs[c] = committed_regs[c];
 
-      // Destinations in flight
+      // Destinations in flight, folded into the speculative map in order
+      spec_map[c]   = commit_map_q[c];
       for (int k = 0; k < Depth; k++) begin
-        logic [IdxW:0] offset;
-
-        offset = (k >= int'(head_q[c])) ? (IdxW + 1)'(k - int'(head_q[c])) :
-            (IdxW + 1)'(k + Depth - int'(head_q[c]));
-        ring_ok[c] = ring_ok[c] && (live_q[c][k] == (CountW'(offset) < count_q[c]));
-        if (live_q[c][k]) begin
+        if (k < int'(count_q[c])) begin
           hit = preg_vec_t'(1) << entry_vd_q[c][k];
-          range_ok = range_ok && (entry_vd_q[c][k] < preg_t'(NumPregs)) &&
-              (int'(entry_arch_q[c][k]) < ArchUsed);
+          range_ok = range_ok && (int'(entry_vd_q[c][k]) < NumPregs) &&
+              (int'(entry_arch_q[c][k]) < NumArchRegs);
           dup = dup | (seen & hit);
           seen = seen | hit;
           owned_regs[c] = owned_regs[c] | hit;
+          spec_map[c][entry_arch_q[c][k]] = entry_vd_q[c][k];
         end
       end
-      spec_map[c] = spec_map_q[c];
       stage_old_ok[c] = 1'b1;
       if (stage_vd[c]) begin
         hit = preg_vec_t'(1) << alloc.vd;
-        range_ok = range_ok && (alloc.vd < preg_t'(NumPregs)) && (int'(alloc.arch_vd) < ArchUsed);
+        range_ok = range_ok && (int'(alloc.vd) < NumPregs) && (int'(alloc.arch_vd) < NumArchRegs);
         dup = dup | (seen & hit);
         seen = seen | hit;
         owned_regs[c] = owned_regs[c] | hit;
-        stage_old_ok[c] = (alloc.old_vd == spec_map_q[c][alloc.arch_vd]);
+        stage_old_ok[c] = (alloc.old_vd == spec_map[c][alloc.arch_vd]);
         spec_map[c][alloc.arch_vd] = alloc.vd;
       end
 
@@ -305,12 +262,12 @@ module sph_issue_rename_formal
     end
   end
 
-  // Check that rename reads the current map and respects the shared cap
+  // Check that rename reads the current map and keeps the shared cap
   always_comb begin
     if (rst_ni) begin
       for (int c = 0; c < NumCtx; c++) begin
         assert (stage_old_ok[c]);
-        if (cfg_seen_q) assert (shared_held[c] <= SharedCntW'(cfg_q[c].preg_shared_cap));
+        if (cfg_seen_q) assert (int'(shared_held[c]) <= int'(cfg_q[c].preg_shared_cap));
       end
     end
   end
@@ -319,14 +276,9 @@ module sph_issue_rename_formal
   always_comb begin
     if (rst_ni) begin
       for (int c = 0; c < NumCtx; c++) begin
+        assert (int'(count_q[c]) + int'(stage_here[c]) <= Depth);
         assert (u_dut.rat_q[c] == spec_map[c]);
         assert (u_dut.commit_rat_q[c] == commit_map_q[c]);
-        assert ((int'(count_q[c]) + int'(stage_here[c])) <= Depth);
-        assert (tail_q[c] < IdxW'(Depth));
-        assert (head_q[c] < IdxW'(Depth));
-        assert (ring_ok[c]);
-        assert (int'(tail_q[c]) == (((int'(head_q[c]) + int'(count_q[c])) >= Depth) ?
-                int'(head_q[c]) + int'(count_q[c]) - Depth : int'(head_q[c]) + int'(count_q[c])));
         assert (u_dut.commit_priv_q[c] == committed_regs[c][c*PrivRegsPerCtx+:PrivRegsPerCtx]);
         assert (u_dut.commit_shared_q[c] == committed_regs[c][SharedBase+:NumSharedRegs]);
         assert (u_dut.own_shared_q[c] == owned_regs[c][SharedBase+:NumSharedRegs]);
@@ -339,6 +291,14 @@ module sph_issue_rename_formal
           assert (shared_held[c] == '0);
         end
       end
+    end
+  end
+
+  // Show that both contexts can share the pool and flush with registers in flight
+  always_comb begin
+    if (rst_ni) begin
+      cover ((shared_held[0] != '0) && (shared_held[1] != '0) && (u_dut.shared_free_q == '0));
+      cover ((int'(count_q[0]) == PrivRegsPerCtx - NumArchRegs + NumSharedRegs) && flush_i[0]);
     end
   end
 
