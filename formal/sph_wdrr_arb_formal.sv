@@ -5,7 +5,8 @@ module sph_wdrr_arb_formal #(
     parameter int WeightW = 2,
     parameter int CostW = 2,
     parameter int CreditW = 3,
-    parameter int Quantum = 4
+    parameter int Quantum = 4,
+    parameter bit UnitCost = 0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -143,6 +144,86 @@ module sph_wdrr_arb_formal #(
   // Show that the bound is reached
   always_comb begin
     if (rst_ni) cover (int'(wait_q) == Bound);
+  end
+
+  // Count the grants to others while the watched request waits
+  // With every cost at 1 and fixed weights and burst credits, a requester that has never waited
+  // holds at most max(B, 4w) credit, and any requester at most the accumulator's limit. Before
+  // the watched requester has credit, the others spend what they hold, and after it has, the
+  // round robin lets each of them pass once.
+  localparam int Limit = (1 << AccW) - 1;
+  localparam int GrantW = $clog2((N + 1) * (Limit + 1));
+
+  if (UnitCost) begin : gen_grants
+    typedef logic [GrantW:0] sum_t;
+
+    logic [N-1:0][WeightW-1:0] weight_q;
+    logic [N-1:0][CreditW-1:0] burst_q;
+    logic [N-1:0] waited_q;
+    logic [GrantW-1:0] grants_q;
+    sum_t [N-1:0] held_limit;
+    sum_t [N-1:0] spec_credit;
+    sum_t others_limit;
+    sum_t spec_bound;
+
+    always_ff @(posedge clk_i) begin
+      weight_q <= weight_i;
+      burst_q  <= burst_i;
+      if (!rst_ni) begin
+        waited_q <= '0;
+        grants_q <= '0;
+      end else begin
+        waited_q <= waited_q | wait_i;
+        if (!req_i[watched_i] || taken) begin
+          grants_q <= '0;
+        end else if (grant_valid && advance_i) begin
+          grants_q <= grants_q + 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      for (int i = 0; i < N; i++) assume (cost_i[i] == CostW'(1));
+      if (started_q) begin
+        assume (weight_i == weight_q);
+        assume (burst_i == burst_q);
+      end
+    end
+
+    // Work out the held credit and the specification's count C of every other requester
+    always_comb begin
+      others_limit = '0;
+      spec_bound   = sum_t'(N - 1);
+      for (int i = 0; i < N; i++) begin
+        sum_t refill;
+        sum_t steady;
+
+        refill = sum_t'(weight_i[i]) * sum_t'(Quantum);
+        steady = (sum_t'(burst_i[i]) > refill) ? sum_t'(burst_i[i]) : refill;
+        held_limit[i] = waited_q[i] ? sum_t'(Limit) : steady;
+        spec_credit[i] = waited_q[i] ? sum_t'(Limit) : steady + refill;
+        if (i != int'(watched_i)) begin
+          others_limit += held_limit[i];
+          spec_bound += spec_credit[i];
+        end
+      end
+    end
+
+    // Check the bound and the invariants that carry it
+    always_comb begin
+      if (rst_ni) begin
+        assert ((|req_i) == grant_valid);
+        for (int i = 0; i < N; i++) begin
+          assert (sum_t'(u_dut.credit_q[i]) <= held_limit[i]);
+        end
+        if (!held_q) assert (grants_q == '0);
+        if (held_q && !eligible) assert (sum_t'(grants_q) + sum_t'(others_credit) <= others_limit);
+        if (held_q && eligible) begin
+          assert (sum_t'(grants_q) + sum_t'(distance) <= others_limit + sum_t'(N - 1));
+        end
+        assert (sum_t'(grants_q) <= spec_bound);
+      end
+    end
   end
 
 endmodule
