@@ -32,10 +32,10 @@ VERILATOR_TB := $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal \
 
 all: ci
 
-# Until every feature of the first release is built, CI runs lint, test, elab and the mutants
+# CI runs lint, test, elab, the mutants and the formal proofs
 ci:
 	@rm -rf $(BUILD)/results
-	$(MAKE) lint test elab mutants
+	$(MAKE) lint test elab mutants formal
 	@$(PYTHON) dv/summary.py $(BUILD)/results
 
 # Lint both builds and check the formatting
@@ -309,9 +309,10 @@ mutants:
 	  --run "$(call SIM_RUN,1,{cache}) -f {rtl} -f {check} -f {models} -f $(TB_F) $(TB_C) \
 	    +test={test} +seed=1"
 
-# Formal proofs at small sizes
+# Formal proofs at small sizes, each within its own time limit
 formal:
-	JOBS=$(JOBS) formal/run.sh
+	@mkdir -p $(BUILD)/results
+	JOBS=$(JOBS) RESULTS=$(abspath $(BUILD)/results) formal/run.sh
 
 # Build the RVV programs and trace them through Spike, outside CI
 programs:
