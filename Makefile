@@ -277,9 +277,10 @@ mutants:
 	  --run "$(call SIM_RUN,1,{cache}) -f {rtl} -f {check} -f {models} -f $(TB_F) $(TB_C) \
 	    +test={test} +seed=1"
 
-# Formal proofs at small sizes
+# Formal proofs at small sizes, each within its own time limit
 formal:
-	JOBS=$(JOBS) formal/run.sh
+	@mkdir -p $(BUILD)/results
+	JOBS=$(JOBS) RESULTS=$(abspath $(BUILD)/results) formal/run.sh
 
 # Build the RVV programs and trace them through Spike, outside CI
 programs:
