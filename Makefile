@@ -353,3 +353,76 @@ isolation: $(PERF_SIM)
 	@status=0; $(MEASURE) --test perf_isolation || status=1; \
 	  $(MEASURE) --report-only --test perf_isolation aggressor=strided; \
 	  exit $$status
+
+# Layout of the small build unit by unit, equivalence of each routed netlist, and gate-level
+# tests of the small build's netlist, all outside CI
+include tools/pnr.mk
+
+PNR_CONFIG := syn/pnr/config.mk
+PNR_SDC := syn/pnr/constraint.sdc
+PNR_DIR := $(BUILD)/pnr
+PNR_UNITS ?= sph_cfg sph_ctu sph_issue sph_isc sph_rs_bank sph_xlu sph_lsq sph_lane_group
+GATE_DIR := $(BUILD)/gate
+GATE_NETLIST := $(BUILD)/syn/small/sph_vpu/sph_vpu.v
+GATE_TEST ?= main_e64_m1
+SV_FILES += $(wildcard dv/gate/*.sv)
+
+.PHONY: synth-small pnr gate gate-test gate-reset $(addprefix pnr-,$(PNR_UNITS)) \
+	$(addprefix pnr-equiv-,$(PNR_UNITS))
+
+# Synthesize the whole small build, for its cell count and the gate-level tests
+synth-small:
+	@echo "synth: sph_vpu, small build"
+	@mkdir -p $(BUILD)/syn/small/sph_vpu
+	@$(call SYNTH_RUN,sph_vpu,$(BUILD)/syn/small/sph_vpu,$(RTL_small))
+	@grep -E "^(cells|registers|area|worst slack)" $(BUILD)/syn/small/sph_vpu/results.rpt
+
+$(GATE_NETLIST):
+	$(MAKE) --no-print-directory synth-small
+
+# Lay out every unit, going on past a failing one
+pnr:
+	@status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || status=1; \
+	done; \
+	$(PYTHON) syn/pnr/check_layout.py --summary $(foreach unit,$(PNR_UNITS),$(unit):$(PNR_DIR)/$(unit)) \
+	  || status=1; exit $$status
+
+# Synthesize, place and route, check and prove one unit
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/syn $(PNR_DIR)/$*/flow $(PNR_DIR)/$*/equiv
+	@echo "pnr: $*, synthesis"
+	@$(call PNR_SYNTH_RUN,$*,$(RTL_small),$(PNR_DIR)/$*/syn)
+	@grep -E "cells$$" $(PNR_DIR)/$*/syn/stat.txt | head -n 1
+	@echo "pnr: $*, place and route"
+	@status=0; $(call PNR_FLOW_RUN,$*,$(PNR_DIR)/$*/flow,$(PNR_DIR)/$*/syn/$*.v) || status=1; \
+	echo "pnr: $*, reports"; \
+	$(PYTHON) syn/pnr/check_layout.py $*:$(PNR_DIR)/$* || status=1; \
+	$(MAKE) --no-print-directory pnr-equiv-$* || status=1; \
+	exit $$status
+
+# Prove one routed unit equal to its RTL
+$(addprefix pnr-equiv-,$(PNR_UNITS)): pnr-equiv-%:
+	@echo "pnr: $*, equivalence"
+	@$(call PNR_REF_RUN,$*,$(RTL_small),$(abspath $(PNR_DIR)/$*/equiv/ref.v))
+	@$(call PNR_EQUIV_RUN,$(abspath $(PNR_DIR)/$*/equiv),$(abspath $(PNR_DIR)/$*/equiv/ref.v),$(abspath \
+	  $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v),$(abspath $(PNR_DIR)/$*/syn/stages),$*)
+
+# Gate-level tests of the small build's netlist in the simulator
+gate: gate-test gate-reset
+
+gate-test: $(GATE_NETLIST)
+	@mkdir -p $(GATE_DIR)
+	@echo "gate: $(GATE_TEST) on the small build's netlist"
+	$(call GATE_SIM_RUN,sph_gate_tb,$(GATE_DIR)/cache,1) -f dv/gate/sph_gate.f -f $(MODELS_F) \
+	  $(GATE_NETLIST) $(TB_C) +test=$(GATE_TEST) +seed=1 > $(GATE_DIR)/test.log 2>&1; \
+	  status=$$?; grep -v "^Warning" $(GATE_DIR)/test.log | tail -n 40; \
+	  test $$status -eq 0 && grep -q "TEST PASSED" $(GATE_DIR)/test.log
+
+gate-reset: $(GATE_NETLIST)
+	@mkdir -p $(GATE_DIR)
+	@echo "gate: reset from an unknown state on the small build's netlist"
+	$(call GATE_SIM_RUN,sph_gate_reset_tb,$(GATE_DIR)/cache_reset,1) -f dv/gate/sph_gate.f -f $(MODELS_F) \
+	  $(GATE_NETLIST) $(TB_C) > $(GATE_DIR)/reset.log 2>&1; \
+	  status=$$?; grep -v "^Warning" $(GATE_DIR)/reset.log; \
+	  test $$status -eq 0 && grep -q "TEST PASSED" $(GATE_DIR)/reset.log

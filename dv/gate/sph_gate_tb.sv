@@ -1,0 +1,58 @@
+// Gate-level testbench
+
+module sph_gate_tb;
+  import sph_pkg::*;
+  import sph_tb_pkg::*;
+
+  sph_tb_if tb_if ();
+
+  // Netlist of the small build
+  sph_vpu u_dut (
+      .clk_i                 (tb_if.clk),
+      .rst_ni                (tb_if.rst_n),
+      .core_vpu_issue_valid_i(tb_if.core_vpu_issue_valid),
+      .core_vpu_issue_i      (tb_if.core_vpu_issue),
+      .vpu_core_issue_ready_o(tb_if.vpu_core_issue_ready),
+      .vpu_core_vl_valid_o   (tb_if.vpu_core_vl_valid),
+      .vpu_core_vl_o         (tb_if.vpu_core_vl),
+      .vpu_core_cmpl_valid_o (tb_if.vpu_core_cmpl_valid),
+      .vpu_core_cmpl_o       (tb_if.vpu_core_cmpl),
+      .core_vpu_cmpl_ready_i (tb_if.core_vpu_cmpl_ready),
+      .core_vpu_trap_ack_i   (tb_if.core_vpu_trap_ack),
+      .vpu_core_error_o      (tb_if.vpu_core_error),
+      .vpu_irq_o             (tb_if.vpu_irq),
+      .apb_vpu_req_i         (tb_if.apb_vpu_req),
+      .vpu_apb_rsp_o         (tb_if.vpu_apb_rsp),
+      .vpu_mem_ar_valid_o    (tb_if.vpu_mem_ar_valid),
+      .vpu_mem_ar_o          (tb_if.vpu_mem_ar),
+      .mem_vpu_ar_ready_i    (tb_if.mem_vpu_ar_ready),
+      .mem_vpu_r_valid_i     (tb_if.mem_vpu_r_valid),
+      .mem_vpu_r_i           (tb_if.mem_vpu_r),
+      .vpu_mem_r_ready_o     (tb_if.vpu_mem_r_ready),
+      .vpu_mem_aw_valid_o    (tb_if.vpu_mem_aw_valid),
+      .vpu_mem_aw_o          (tb_if.vpu_mem_aw),
+      .mem_vpu_aw_ready_i    (tb_if.mem_vpu_aw_ready),
+      .vpu_mem_w_valid_o     (tb_if.vpu_mem_w_valid),
+      .vpu_mem_w_o           (tb_if.vpu_mem_w),
+      .mem_vpu_w_ready_i     (tb_if.mem_vpu_w_ready),
+      .mem_vpu_b_valid_i     (tb_if.mem_vpu_b_valid),
+      .mem_vpu_b_i           (tb_if.mem_vpu_b),
+      .vpu_mem_b_ready_o     (tb_if.vpu_mem_b_ready)
+  );
+
+  // Select and run the test
+  // Only the first test package is read, because the others look into the
+  // RTL's hierarchy, which the netlist does not keep.
+  initial begin
+    string name;
+    sph_tb_test test;
+    if (!$value$plusargs("test=%s", name)) name = "main_e64_m1";
+    test = sph_tests_pkg::sph_tests_create(name, tb_if);
+    if (test == null) begin
+      $display("TEST FAILED: %s: no such test at gate level", name);
+      $fatal(1);
+    end
+    test.run();
+  end
+
+endmodule
