@@ -30,9 +30,9 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
 # Timing repair
-# Hold is repaired 10 ps past zero, because the extraction after routing
+# Hold is repaired 20 ps past zero, because the extraction after routing
 # moves hold slack by a few ps against the estimate that repair works on.
-export HOLD_SLACK_MARGIN = 10
+export HOLD_SLACK_MARGIN = 20
 
 # Hooks
 export PRE_CTS_TCL = $(PNR_CONFIG_DIR)reset_delay.tcl
