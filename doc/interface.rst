@@ -503,6 +503,13 @@ weight sets the context's share at rename (one micro-op), at each RS bank's
 select (one row) and at tracker allocation (one beat). The burst credit is
 the credit an idle context keeps for a burst when it wakes.
 
+Shared physical registers that hold a context's architectural state are
+moved back into its free private registers by copy micro-ops, also while
+the context is idle, so an idle context ends up holding no shared register
+once its private registers can take its state. Copies are renamed only in
+cycles in which rename has nothing else to send, and they add nothing to
+ELEMOPS or DSTALL (see Copy micro-ops in the microarchitecture guide).
+
 A write that would make the sum of enabled contexts' minimums exceed a
 resource, or sets a read-tracker minimum below 8 or a store-slot minimum below
 3 on an enabled context, is refused with ``pslverr`` and leaves the register

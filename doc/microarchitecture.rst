@@ -400,6 +400,80 @@ refill, but a cycle in which every context only waits is not a round. This
 keeps the waiting contexts' credits apart, because credits that all reach the
 limit would leave the grants in plain turn.
 
+Copy micro-ops
+~~~~~~~~~~~~~~
+
+Rename moves a context's architectural state out of the shared register pool
+and into its own free private registers with copy micro-ops. A copy renames
+one architectural register onto a private register and moves the whole
+register there, as ``vmv1r.v`` would. Its commit frees the shared register
+to the shared list in the usual way, so an idle context returns its shared
+registers and its share of the pool goes to the other contexts.
+
+Architectural register ``v`` of context ``c`` is a copy candidate when its
+speculative and committed mappings are the same shared register. Equal
+mappings mean that no writer of ``v`` is in flight, a copy included. Rename
+picks the lowest-numbered candidate of each context from its flops, a cycle
+ahead of the copy, and drops that choice when the context's speculative map
+changes in the same cycle.
+
+A copy of context ``c`` is renamed only in a cycle in which all of the
+following hold:
+
+* no cracked micro-op of any context is granted, so a copy only fills a
+  rename cycle that would otherwise be empty,
+* context ``c`` has no cracked micro-op waiting at rename,
+* ``c`` has a free private register and a free ROB entry,
+* every RS bank has an entry for ``c`` inside its minimum
+  (``rs_issue_ready[g][c]`` set and ``rs_issue_shared[g][c]`` clear), and
+* ``ctu_all_flush`` does not name ``c``.
+
+A copy therefore never takes a shared register, a shared RS entry or a
+shared store data slot, and never delays a cracked micro-op at rename. When
+several contexts have a copy ready, the lowest-numbered one is taken. A
+context whose RS minimum is 0 in some bank sends no copies.
+
+The copy is an ordinary micro-op on ``issue_all_uop``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``op``, ``fu``
+     - ``OpMv``, ``FuAlu``
+   * - ``sew64``, ``masked``
+     - 1, 0
+   * - ``vs1``
+     - the shared register, ``vs1_valid`` set
+   * - ``vs2``, ``vs3``
+     - unused
+   * - ``vd``
+     - the lowest free private register of the context
+   * - ``old_vd``
+     - the shared register, ``old_valid`` clear
+   * - ``body_start``, ``body_end``
+     - 0 and VLEN / 64, the whole register
+   * - receivers
+     - every RS bank, and the CTU waits for every lane group
+
+Its ROB entry has ``vd_valid`` set with ``arch_vd = v``, and ``first`` set
+with ``last``, ``trap``, ``vstart_write``, ``store`` and ``mem`` clear. The
+copy therefore sends no completion response and leaves vstart alone. It adds
+0 to the context's element-operation counter (``elem_ops`` is 0) and does
+not count in DSTALL.
+
+A flush treats a copy as any younger micro-op. The receivers drop it by its
+epoch, and rename rebuilds the RAT and free lists from the committed maps,
+which still name the shared register. The private register of a copy in
+flight, in the dispatch stage or renamed in the flush cycle itself, is not
+owned in the committed state and returns to the private list with the
+rebuild. A copy that has committed before the flush has already freed its
+shared register and owns its private one. Every physical register therefore
+keeps exactly one owner. This holds equally when rename sees the flush one
+cycle after the CTU decides it, because the rebuild does not depend on which
+micro-ops were renamed in between.
+
 Memory descriptors
 ------------------
 
@@ -850,16 +924,6 @@ A strided load's elements are sent to the sorter in aligned groups of 16
 element numbers of one micro-op. One single-beat read serves every element
 of a group that falls in its line, and the tracker records which elements
 those are. The range of a strided load is treated as unknown for ordering.
-
-Rules for later releases
-------------------------
-
-These rules hold for parts that are not built yet:
-
-* When a context has free private registers while shared registers hold its
-  architectural state, rename inserts copy micro-ops that move that state
-  into private registers and return the shared ones, also while the context
-  is idle.
 
 Lane group
 ----------
