@@ -309,6 +309,76 @@ module sph_issue_rename
 
   assign dispatch_live = dispatch && !flush_i[sel_ctx];
 
+  // Find the lowest architectural register held in a committed shared register
+  // Equal speculative and committed mappings mean that no writer of the register is in flight.
+  logic  [NumCtx-1:0] copy_found;
+  areg_t [NumCtx-1:0] copy_found_arch;
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      copy_found[c] = 1'b0;
+      copy_found_arch[c] = '0;
+      for (int v = NumArchRegs - 1; v >= 0; v--) begin
+        if ((rat_q[c][v] == commit_rat_q[c][v]) && (rat_q[c][v] >= preg_t'(SharedBase))) begin
+          copy_found[c] = 1'b1;
+          copy_found_arch[c] = areg_t'(v);
+        end
+      end
+    end
+  end
+
+  // Hold the choice for one cycle and drop it when the map changes under it
+  logic  [NumCtx-1:0] copy_valid_q;
+  areg_t [NumCtx-1:0] copy_arch_q;
+  preg_t [NumCtx-1:0] copy_src_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_valid_q <= '0;
+    end else begin
+      copy_valid_q <= copy_found & ~rat_en;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < NumCtx; c++) begin
+      if (copy_found[c]) begin
+        copy_arch_q[c] <= copy_found_arch[c];
+        copy_src_q[c]  <= rat_q[c][copy_found_arch[c]];
+      end
+    end
+  end
+
+  // Send a copy only in a cycle that no cracked micro-op takes
+  // A copy uses only the context's own resources: a private register, a ROB entry and an entry
+  // inside its minimum in every RS bank.
+  logic [NumCtx-1:0] rs_own_ok;
+  logic [NumCtx-1:0] copy_req;
+  logic [NumCtx-1:0] copy_grant;
+  logic copy_live;
+  ctx_t copy_ctx;
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      rs_own_ok[c] = 1'b1;
+      for (int g = 0; g < NumLg; g++) begin
+        rs_own_ok[c] = rs_own_ok[c] && rs_issue_ready_i[g][c] && !rs_issue_shared_i[g][c];
+      end
+      copy_req[c] = copy_valid_q[c] && !crack_valid_i[c] && priv_any[c] &&
+          !ctu_issue_rob_full_i[c] && rs_own_ok[c] && !flush_i[c];
+    end
+  end
+
+  always_comb begin
+    copy_ctx = '0;
+    for (int c = NumCtx - 1; c >= 0; c--) begin
+      if (copy_req[c]) copy_ctx = ctx_t'(c);
+    end
+  end
+
+  assign copy_live  = !dispatch && (|copy_req);
+  assign copy_grant = copy_live ? (NumCtx'(1) << copy_ctx) : '0;
+
   // Build the dispatched micro-op
   crack_uop_t sel;
   preg_t sel_vd;
@@ -324,6 +394,40 @@ module sph_issue_rename
   assign sel_unused = ^{sel.vs1, sel.vs2};
   assign sel_vd = new_vd[sel_ctx];
   assign sel_old = read_vd[sel_ctx];
+
+  // Move the whole register at SEW 64
+  uop_t copy_uop;
+  rob_alloc_t copy_alloc;
+
+  always_comb begin
+    copy_uop = '0;
+    copy_uop.ctx = copy_ctx;
+    copy_uop.epoch = ctu_all_epoch_i[copy_ctx];
+    copy_uop.rob = ctu_issue_rob_tail_i[copy_ctx];
+    copy_uop.op = OpMv;
+    copy_uop.fu = FuAlu;
+    copy_uop.sew64 = 1'b1;
+    copy_uop.vd_valid = 1'b1;
+    copy_uop.vd = new_vd[copy_ctx];
+    copy_uop.old_vd = copy_src_q[copy_ctx];
+    copy_uop.vs1_valid = 1'b1;
+    copy_uop.vs1 = copy_src_q[copy_ctx];
+    copy_uop.v0 = read_v0[copy_ctx];
+    copy_uop.body_end = reg_elem_t'(MaxElemsPerReg / 2);
+  end
+
+  // Send no response and leave vstart alone
+  always_comb begin
+    copy_alloc = '0;
+    copy_alloc.valid = 1'b1;
+    copy_alloc.ctx = copy_ctx;
+    copy_alloc.first = 1'b1;
+    copy_alloc.wait_lg = 1'b1;
+    copy_alloc.vd_valid = 1'b1;
+    copy_alloc.arch_vd = copy_arch_q[copy_ctx];
+    copy_alloc.vd = new_vd[copy_ctx];
+    copy_alloc.old_vd = copy_src_q[copy_ctx];
+  end
 
   always_comb begin
     uop_d = '0;
@@ -398,6 +502,7 @@ module sph_issue_rename
   logic stage_lsq_q;
   logic stage_xlu_q;
   logic stage_lg_q;
+  logic stage_copy_q;
   uop_t stage_uop_q;
   rob_alloc_t stage_alloc_q;
 
@@ -408,19 +513,21 @@ module sph_issue_rename
       stage_lsq_q <= 1'b0;
       stage_xlu_q <= 1'b0;
       stage_lg_q <= 1'b0;
+      stage_copy_q <= 1'b0;
     end else begin
-      stage_valid_q <= dispatch_live;
-      stage_rs_q <= dispatch_live && sel.to_rs;
+      stage_valid_q <= dispatch_live || copy_live;
+      stage_rs_q <= (dispatch_live && sel.to_rs) || copy_live;
       stage_lsq_q <= dispatch_live && sel.to_lsq;
       stage_xlu_q <= dispatch_live && sel.to_xlu;
-      stage_lg_q <= dispatch_live && sel.vd_valid;
+      stage_lg_q <= (dispatch_live && sel.vd_valid) || copy_live;
+      stage_copy_q <= copy_live;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (dispatch) begin
-      stage_uop_q   <= uop_d;
-      stage_alloc_q <= alloc_d;
+    if (dispatch || copy_live) begin
+      stage_uop_q   <= copy_live ? copy_uop : uop_d;
+      stage_alloc_q <= copy_live ? copy_alloc : alloc_d;
     end
   end
 
@@ -428,7 +535,8 @@ module sph_issue_rename
     issue_all_uop_o = stage_uop_q;
     issue_ctu_alloc_o = stage_alloc_q;
     issue_ctu_alloc_o.valid = stage_valid_q;
-    issue_ctu_alloc_o.elem_ops = ElemOpsW'(stage_uop_q.body_end - stage_uop_q.body_start);
+    issue_ctu_alloc_o.elem_ops = stage_copy_q ? '0 :
+        ElemOpsW'(stage_uop_q.body_end - stage_uop_q.body_start);
   end
 
   assign issue_rs_valid_o = stage_rs_q;
@@ -445,6 +553,7 @@ module sph_issue_rename
   shared_vec_t [NumCtx-1:0] commit_vd_shared;
   shared_vec_t [NumCtx-1:0] commit_old_shared;
   priv_vec_t [NumCtx-1:0] alloc_priv;
+  areg_t [NumCtx-1:0] alloc_arch;
   shared_vec_t [NumCtx-1:0] alloc_shared;
   shared_vec_t shared_set;
   shared_vec_t shared_clear;
@@ -456,7 +565,8 @@ module sph_issue_rename
     shared_clear = '0;
     for (int c = 0; c < NumCtx; c++) begin
       commit_here[c] = ctu_all_commit_i[c].valid && ctu_all_commit_i[c].vd_valid;
-      alloc_here[c] = dispatch && arb_grant[c] && crack_i[c].vd_valid;
+      alloc_here[c] = (dispatch && arb_grant[c] && crack_i[c].vd_valid) || copy_grant[c];
+      alloc_arch[c] = copy_grant[c] ? copy_arch_q[c] : crack_i[c].vd;
       commit_vd_priv[c] = '0;
       commit_old_priv[c] = '0;
       commit_vd_shared[c] = '0;
@@ -484,7 +594,7 @@ module sph_issue_rename
         end else begin
           alloc_shared[c][shared_pick_idx] = 1'b1;
         end
-        rat_d[c][crack_i[c].vd] = new_vd[c];
+        rat_d[c][alloc_arch[c]] = new_vd[c];
       end
       priv_free_d[c] = (priv_free_q[c] & ~alloc_priv[c]) | commit_old_priv[c];
       own_shared_d[c] = (own_shared_q[c] | alloc_shared[c]) & ~commit_old_shared[c];
