@@ -1,6 +1,11 @@
 rtl/sph_pkg.sv
 rtl/sph_wdrr_arb.sv
 rtl/sph_issue_pkg.sv
+rtl/sph_issue_decode_pkg.sv
+rtl/sph_issue_decode_arith.sv
+rtl/sph_issue_decode_opv.sv
+rtl/sph_issue_decode_cfg.sv
+rtl/sph_issue_decode_mem.sv
 rtl/sph_issue_decode.sv
 rtl/sph_issue_ctx.sv
 rtl/sph_issue_rename.sv
