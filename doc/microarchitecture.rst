@@ -273,9 +273,11 @@ the micro-op on its dispatch inputs as already taken:
    * - ``ctu_issue_rob_tail[ctx]``, ``ctu_issue_rob_full[ctx]``
      - one more ROB entry of its context
 
-A receiver drops the micro-op in the stage when ``ctu_all_flush`` names its
-context in the same cycle. Its readiness still counts it in that cycle, which
-only delays a grant by one cycle.
+A receiver drops the micro-op in the stage when the flush of its context
+reaches the receiver in the same cycle. Its readiness still counts it in that
+cycle, which only delays a grant by one cycle. The ROB also drops a micro-op
+whose ``issue_ctu_alloc.epoch`` is not the context's current epoch (see
+`Flush distribution`_).
 
 An RS entry built from the stage takes the scoreboard and the row events of
 its own cycle. Events of the cycle between the grant and the entry are
@@ -614,11 +616,12 @@ head. A store micro-op is reported only after the window and alignment of its
 elements have been checked, so a store that faults traps precisely, like a
 load (see the memory ordering guide). A ROB entry allocated with ``trap`` set
 (illegal instruction) traps likewise. The CTU then shows ``ctu_all_flush`` for one cycle with the
-context's committed vtype, vl and vill and the new vstart, and increments the
-context's epoch on ``ctu_all_epoch`` in the same edge. Every unit drops the
-context's work whose epoch differs from the current one, and rename restores
-the RAT and free lists from the committed copy. Nothing of another context is
-touched.
+context's committed vtype, vl and vill and the new vstart, empties the
+context's ROB and increments the context's epoch on ``ctu_all_epoch`` in the
+same edge. The other units receive the flush one cycle later, as the next
+section describes. Every unit then drops the context's work whose epoch
+differs from the current one, and rename restores the RAT and free lists from
+the committed copy. Nothing of another context is touched.
 
 The CTU keeps a committed vstart per context beside the committed vtype. Every
 ROB entry carries ``vstart_write`` and ``vstart_next`` from decode. The commit
@@ -650,13 +653,133 @@ epoch is not the context's current one.
 The lane groups, the XLU and the LSQ each raise ``*_ctu_stale[ctx]`` while
 they hold anything of the context (a row in a pipeline, a job, a sorter
 group, a write to the VRF or a report) whose epoch is not the context's
-current one. The CTU takes no trap of that context while any of them is
-raised. A trap that is ready waits at the head, and the ROB keeps accepting
-younger micro-ops, which the flush then discards. At most two epochs of one
-context are therefore in flight, and a stale report can never match the
-current epoch, however many traps follow one another. The CTU checker asserts
-that every report of a context's current epoch names a ROB entry between head
-and tail that still waits for that unit.
+current one in their own flush stage. The CTU registers these inputs and
+takes no trap of a context while any of them is raised, nor in the two
+cycles after it flushed that context, which is how long the flush and the
+stale indication take to come back to it. A trap that is ready waits at the
+head, and the ROB keeps accepting younger micro-ops, which the flush then
+discards. At most two epochs of one context are therefore in flight, and a
+stale report can never match the current epoch, however many traps follow
+one another. The CTU checker asserts that every report of a context's current
+epoch names a ROB entry between head and tail that still waits for that unit.
+
+Flush distribution
+------------------
+
+The CTU's flush, epochs and commits reach every other unit through a flush
+stage (``sph_flush_stage``), one register at the input of each receiving
+unit: the issue unit (decode and rename), every RS bank and lane group, the
+XLU, the sorter and the LSQ. Every unit therefore sees a flush, the new epoch
+and a commit in the same cycle, exactly one cycle after the CTU decides them.
+When the CTU flushes a context in cycle ``T``, the other units act on the
+flush in cycle ``T+1``, and "the flush" in this guide means this distributed
+flush unless the CTU's own cycle is named. The CTU itself empties the ROB and
+increments the epoch in cycle ``T``.
+
+.. list-table:: CTU outputs and their delay to the units
+   :header-rows: 1
+
+   * - Channel
+     - Receivers
+     - Cycles after the CTU
+   * - ``ctu_all_flush``
+     - issue, RS banks, lane groups, XLU, sorter, LSQ
+     - 1
+   * - ``ctu_all_epoch``
+     - issue, RS banks, lane groups, XLU, sorter, LSQ
+     - 1
+   * - ``ctu_all_commit``
+     - issue, LSQ
+     - 1
+   * - ``ctu_cfg_elem_ops``
+     - configuration unit
+     - 1
+
+Between the CTU's decision and the flush, the units go on working for the
+context for one cycle, and some of that work is held in a boundary register
+when the flush arrives. Every transfer between units therefore carries the
+epoch of its micro-op, every receiver drops a transfer whose epoch is not the
+current one of its own flush stage, and the flush returns the registers,
+trackers and memory-order entries of every micro-op of the old epoch, whether
+or not the CTU saw it:
+
+.. list-table:: Work of the old epoch around a flush
+   :header-rows: 1
+
+   * - Work
+     - Outcome
+   * - The dispatch stage holds a micro-op in cycle ``T`` (granted in
+       ``T-1``).
+     - The ROB drops its allocation on the CTU's flush. The RS banks, the
+       XLU and the LSQ build entries from it, which the flush in ``T+1``
+       clears with the context's other entries.
+   * - Rename grants a micro-op of the context in cycle ``T``.
+     - The micro-op reaches the dispatch stage in ``T+1`` with the old
+       epoch. The RS banks, the XLU and the LSQ drop it because the flush
+       reaches them in that cycle, and the ROB drops it by its epoch.
+   * - Either micro-op took a physical register, RS entries or store data
+       slots.
+     - Rename rebuilds the RAT and both free lists from the committed copies
+       in ``T+1``, so every register taken by an uncommitted micro-op
+       returns. RS entries and store data slots return with the entries that
+       the flush clears.
+   * - Decode sends a memory descriptor of the context in cycle ``T``.
+     - The LSQ allocates its memory-order entry, and the flush in ``T+1``
+       clears it with the context's other uncommitted entries. A read that
+       an early load started for it is marked dropped like every read
+       tracker of the context.
+   * - A unit sends a report of the old epoch in ``T+1`` or later.
+     - The CTU ignores it.
+
+Rename grants nothing of a flushed context in the cycle of its flush, and
+decode sends no descriptor of it, so the issue unit starts the new epoch in
+``T+2``. The completion response of the trap leaves the CTU in ``T+1`` at
+the earliest and the trap acknowledge comes after the core has taken it, so
+the issue unit always sees the flush before the acknowledge.
+
+A commit and the flush of one context never reach a unit in the same cycle.
+The CTU commits nothing of a context in the cycle it flushes that context: a
+memory fault commits its micro-op, with the elements below vstart written,
+and traps in the next cycle, and an illegal instruction commits nothing.
+Commits and flushes travel through the same stage, so every unit sees the
+faulting micro-op's commit, its register update and its store slot one cycle
+before the flush that it caused. Should a commit reach a unit together with
+the flush of its context, the commit is applied first: rename folds the
+commit of the flush cycle into its committed copies before it restores from
+them. The CTU checker asserts that the CTU never shows a commit and a flush of
+one context in the same cycle, and the LSQ relies on this, because its flush
+clears store data slots and memory-order entries by the committed state of
+the cycle before.
+
+Every other channel between units starts or ends at a flop, so no timing
+path crosses the logic of two units. The channels whose register is not the
+sender's own output register are listed under `Boundary registers`_.
+
+Boundary registers
+------------------
+
+A register placed on a channel between units for timing adds latency to that
+channel only. Each one is listed here with the cycles it adds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Register at
+     - Added cycles
+     - Effect
+   * - ``ctu_all_flush``, ``ctu_all_epoch``, ``ctu_all_commit``
+     - each receiving unit's flush stage
+     - 1
+     - Every unit sees a flush and a commit one cycle after the CTU.
+   * - ``ctu_cfg_elem_ops``
+     - the configuration unit's input
+     - 1
+     - ELEMOPS counts a commit one cycle later.
+   * - ``lg_ctu_stale``, ``lsq_ctu_stale``, ``xlu_ctu_stale``
+     - the CTU's input
+     - 1
+     - A trap after an earlier one of its context waits one cycle more.
 
 Cross-lane unit
 ---------------
