@@ -666,10 +666,11 @@ epoch names a ROB entry between head and tail that still waits for that unit.
 Flush distribution
 ------------------
 
-The CTU's flush, epochs and commits reach every other unit through a flush
-stage (``sph_flush_stage``), one register at the input of each receiving
-unit: the issue unit (decode and rename), every RS bank and lane group, the
-XLU, the sorter and the LSQ. Every unit therefore sees a flush, the new epoch
+The CTU's flush and epochs reach every other unit through a flush stage
+(``sph_flush_stage``), one register at the input of each receiving unit: the
+issue unit (decode and rename), every RS bank and lane group, the XLU, the
+sorter and the LSQ. Commits reach the issue unit and the LSQ through a
+commit stage (``sph_commit_stage``) of the same depth. Every unit therefore sees a flush, the new epoch
 and a commit in the same cycle, exactly one cycle after the CTU decides them.
 When the CTU flushes a context in cycle ``T``, the other units act on the
 flush in cycle ``T+1``, and "the flush" in this guide means this distributed
@@ -690,9 +691,6 @@ increments the epoch in cycle ``T``.
      - 1
    * - ``ctu_all_commit``
      - issue, LSQ
-     - 1
-   * - ``ctu_cfg_elem_ops``
-     - configuration unit
      - 1
 
 Between the CTU's decision and the flush, the units go on working for the
@@ -769,13 +767,9 @@ channel only. Each one is listed here with the cycles it adds.
      - Added cycles
      - Effect
    * - ``ctu_all_flush``, ``ctu_all_epoch``, ``ctu_all_commit``
-     - each receiving unit's flush stage
+     - each receiving unit's flush and commit stages
      - 1
      - Every unit sees a flush and a commit one cycle after the CTU.
-   * - ``ctu_cfg_elem_ops``
-     - the configuration unit's input
-     - 1
-     - ELEMOPS counts a commit one cycle later.
    * - ``lg_ctu_stale``, ``lsq_ctu_stale``, ``xlu_ctu_stale``
      - the CTU's input
      - 1
