@@ -1017,8 +1017,12 @@ mapped onto ``a x b + c`` in the read data stage, so the first stage holds
 only the 12 x 12 partial products and the exponent difference, and the
 second stage reduces them with the aligned addend to two rows. The third
 stage adds the two rows in slices of 32 bits with carry-in 0 and 1, and the
-fourth selects the slices. Every stage thus holds at most one short carry
-chain or one small multiply.
+fourth selects the slices. The fourth stage also counts the leading zeros of
+the magnitude. It counts them in every slice for both carry-ins and for the
+complement beside the selection, and then only picks each slice's count and
+takes the highest slice that holds a one. The fifth stage normalizes and the
+sixth rounds. Every stage thus holds at most one short carry chain or one
+small multiply.
 
 Every stage, slot and intake register carries its step's context and
 epoch. A flush drops the flushed context's steps only, and the lane group

@@ -45,7 +45,6 @@ module sph_lg_fma
   localparam int AddW = 32;
   localparam int AddChunks = (SumW + AddW - 1) / AddW;
   localparam int LzcLevels = $clog2(SumMagW);
-  localparam int LzcPad = 2 ** LzcLevels;
   localparam int LzcW = LzcLevels;
 
   // Exponent arithmetic
@@ -418,43 +417,66 @@ module sph_lg_fma
   assign picked_s4 = use_high_s4 ? sum_high_s4 : sum_low_s4;
   assign negative_s4 = ctrl_q[2].eff_sub && picked_s4[SumW-1];
   assign mag_s4 = negative_s4 ? ~sum_low_s4[SumMagW-1:0] : picked_s4[SumMagW-1:0];
-  assign zero_s4 = (mag_s4 == '0) && !addend_sticky_q3;
 
-  // Count leading zeros with a tree, padding below with ones
-  for (genvar l = 0; l <= LzcLevels; l++) begin : g_lzc
-    localparam int Nodes = LzcPad >> l;
-    logic [Nodes-1:0] zero;
-    logic [Nodes-1:0][LzcW-1:0] count;
-
-    if (l == 0) begin : g_leaf
-      logic [LzcPad-1:0] padded;
-
-      assign padded = {mag_s4, {(LzcPad - SumMagW) {1'b1}}};
-
-      for (genvar n = 0; n < Nodes; n++) begin : g_node
-        assign zero[n]  = !padded[LzcPad-1-n];
-        assign count[n] = '0;
+  // Count leading zeros slice by slice
+  // Each slice of the magnitude is one of four values (either carry-in, plain or inverted),
+  // all known from the stage 3 flops. Counting all four beside the carry selection leaves only
+  // a pick and a priority merge behind the sign, which keeps a 256-bit count tree off it.
+  function automatic logic [LzcW-1:0] slice_zeros(logic [AddW-1:0] bits, int width);
+    logic [LzcW-1:0] count;
+    logic found;
+    count = LzcW'(width);
+    found = 1'b0;
+    for (int i = AddW - 1; i >= 0; i--) begin
+      if ((i < width) && bits[i] && !found) begin
+        count = LzcW'(width - 1 - i);
+        found = 1'b1;
       end
-    end else begin : g_join
-      for (genvar n = 0; n < Nodes; n++) begin : g_node
-        logic left_zero;
-        logic [LzcW-1:0] left_count;
-        logic [LzcW-1:0] right_count;
+    end
+    return count;
+  endfunction
 
-        assign left_zero = g_lzc[l-1].zero[2*n];
-        assign left_count = g_lzc[l-1].count[2*n];
-        assign right_count = g_lzc[l-1].count[2*n+1];
-        assign zero[n] = left_zero && g_lzc[l-1].zero[2*n+1];
-        assign count[n] = left_zero ? (right_count | LzcW'(1 << (l - 1))) : left_count;
-      end
+  logic [AddChunks-1:0] slice_nonzero_s4;
+  logic [AddChunks-1:0][LzcW-1:0] slice_count_s4;
+
+  for (genvar k = 0; k < AddChunks; k++) begin : g_lzc
+    localparam int Lo = k * AddW;
+    localparam int MagW = (SumMagW - Lo < AddW) ? SumMagW - Lo : AddW;
+    localparam int Above = SumMagW - Lo - MagW;
+
+    logic [3:0][AddW-1:0] variant;
+    logic [3:0] variant_nonzero;
+    logic [3:0][LzcW-1:0] variant_count;
+    logic take_total1;
+    logic [1:0] pick;
+
+    assign variant[0] = AddW'(total0_q3[Lo+:MagW]);
+    assign variant[1] = AddW'(total1_q3[Lo+:MagW]);
+    assign variant[2] = AddW'(~total0_q3[Lo+:MagW]);
+    assign variant[3] = AddW'(~total1_q3[Lo+:MagW]);
+
+    for (genvar v = 0; v < 4; v++) begin : g_variant
+      assign variant_nonzero[v] = |variant[v][MagW-1:0];
+      assign variant_count[v]   = LzcW'(Above) + slice_zeros(variant[v], MagW);
+    end
+
+    assign take_total1 = (use_high_s4 && !negative_s4) ? cin_high_s4[k] : cin_low_s4[k];
+    assign pick = {negative_s4, take_total1};
+    assign slice_nonzero_s4[k] = variant_nonzero[pick];
+    assign slice_count_s4[k] = variant_count[pick];
+  end
+
+  // Take the count of the highest slice that holds a one
+  logic [LzcW-1:0] lead_zeros_s4;
+
+  always_comb begin
+    lead_zeros_s4 = slice_count_s4[0];
+    for (int k = 1; k < AddChunks; k++) begin
+      if (slice_nonzero_s4[k]) lead_zeros_s4 = slice_count_s4[k];
     end
   end
 
-  logic [LzcW-1:0] lead_zeros_s4;
-  logic unused_lzc_zero;
-
-  assign lead_zeros_s4   = g_lzc[LzcLevels].count[0];
-  assign unused_lzc_zero = g_lzc[LzcLevels].zero[0];
+  assign zero_s4 = (slice_nonzero_s4 == '0) && !addend_sticky_q3;
 
   logic [SumMagW-1:0] mag_q4;
   logic [LzcW-1:0] lead_zeros_q4;
