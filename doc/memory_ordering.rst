@@ -524,14 +524,21 @@ micro-op is checked before it is reported complete:
   order, 16 elements a cycle, exactly as a strided load, except that its
   groups stop after the check and never reach the sorter. A strided store
   micro-op is reported only once address generation has passed it.
-* An indexed store is checked on the index rows in its store data slots. Once
-  a slot holds every index row and, for a masked store, its mask, the check
-  engine of the store data buffer reads one part of an index row a cycle,
-  adds the base to each index in the next cycle and checks the window and
-  alignment in the cycle after. A part is ``NumLanes`` indices, so a row of
-  EEW 64 is one part and a row of EEW 32 is two. The engine serves one
-  micro-op at a time for every context, picked round robin, and its reads
-  go ahead of the drains at the slot RAMs.
+* An indexed store is checked on the index rows in its store data slots by
+  the check engine of the store data buffer, which all contexts share. Each
+  context queues its indexed store micro-ops for the check in dispatch
+  order, and the head of the queue is ready once its slots hold every index
+  row and, for a masked store, its mask. Every cycle the engine picks one
+  ready context by weighted deficit arbitration (cost one part, the
+  context's ``weight`` and ``burst_credit``) and reads one part of that
+  context's next index row. It adds the base to each index in the next
+  cycle and checks the window and alignment in the cycle after. A part is
+  ``NumLanes`` indices, so a row of EEW 64 is one part and a row of EEW 32
+  is two. Parts of one context follow each other without a gap, and the
+  next micro-op of a context starts in the cycle after the last part of the
+  one before it, so the engine checks one part a cycle while any context
+  has a part ready. The engine reads its own copy of the slot RAMs, so the
+  drains never wait for it.
 
 A fault lowers the fault element in the instruction's memory-order entry. The
 micro-op that holds the element reports the fault, commits, and traps with
@@ -548,42 +555,83 @@ the load elements whose address is generated after it.
 Drain
 ~~~~~
 
-Each context takes its committed micro-ops in commit order. One micro-op is
-drained at a time per context, and the contexts share the read port of the
-slot RAMs by weighted deficit arbitration (cost one row, the context's weight
-and burst credit), one row a cycle.
+Each context drains its committed micro-ops in commit order through its own
+drain. The slot RAMs hold three copies of every row, written together: one
+for the window check, one for the drains' data reads and one for their index
+reads. A drain read returns ``GroupRows`` consecutive rows of one slot, the
+128 bytes of a group of 16 elements at SEW 64 (``GroupRows`` is 1 in the
+large build and 4 in the small build). Every cycle the drains' read port is
+granted to one context by weighted deficit arbitration (cost one read, the
+context's weight and burst credit), and the grant reads a data span and an
+index span together.
 
 * Unit-stride, whole-register and mask stores go through the line cutter.
   It cuts the bytes of the micro-op into bursts of up to 4 lines that stay
   inside one 256-byte chunk, reads each row that the burst covers once and
   sets a strobe for every byte that is active (inside ``vstart`` to ``vl``
   and, for a masked store, with its mask bit set). The rows of one burst
-  after another are read back to back, so an aligned 4-line burst takes two
-  reads. A ``vsm.v`` is active from its byte vstart to ceil(vl / 8), and a
-  ``vs<n>r.v`` from its byte vstart to the end of its group, whatever vl
-  is.
-* Strided and indexed stores form groups of 16 aligned element numbers. The
-  drain reads the group's data rows and index rows, adds the base to each
-  index (or steps the strided addresses by 16 times the stride), drops
-  masked-off elements, and sends the group to the sorter in store mode. For each line of the sorted group it builds
-  one single-beat burst from the line's members, so duplicate addresses
-  keep the highest element.
-* A burst without any strobe is not sent, and a group without any element is
-  not sorted. An all-masked store therefore produces no AXI traffic.
+  after another are read back to back. A ``vsm.v`` is active from its byte
+  vstart to ceil(vl / 8), and a ``vs<n>r.v`` from its byte vstart to the
+  end of its group, whatever vl is.
+* Strided and indexed stores stream groups of 16 aligned element numbers.
+  Each granted read forms one group: the drain takes the group's data and
+  indices from the read in the next cycle, adds the base to each index (or
+  takes the strided addresses, which step by 16 times the stride every
+  group), and in the cycle after drops masked-off, prestart and tail
+  elements and queues the group for the sorter in store mode. Groups of
+  one micro-op and of the next strided or indexed micro-ops follow each
+  other one a cycle. The drain never waits for a group's sorted output
+  before it reads the next group.
+* A burst without any strobe is not sent, and a group without any element
+  is not sorted. An all-masked store therefore produces no AXI traffic.
 
-Each drain has one burst buffer per port, besides the buffer in which it
-assembles the next burst. A finished burst moves to the buffer of its port
-as soon as that buffer is free, and is offered there until the port grants
-it. The buffer is free again as soon as the port grants the burst. A context can therefore offer a burst on every port at once while
-it assembles the next one, and the bursts of one port leave in the order
-they were cut. The memory-order queue counts a burst from the cycle it
-enters a port buffer until its B response, so a store is never finished
-while one of its bursts still waits in the drain. The drain takes its next
-micro-op in the cycle that finishes the last one.
+Behind the sorter every context has a store group buffer of
+``StGroupDepth`` (16) groups, and the drain keeps each group's data in a
+data buffer of the same depth until the group's lines have left. A drain
+reads a group only while fewer than 16 of its groups have been read and
+not yet posted, so every group that enters the sorter has its place behind
+it, and the sorter never waits for a drain. The sorter keeps store groups
+through a flush of their context, because they belong to committed stores.
 
-The sorter drops the groups of a context that is flushed. A drain whose group
-is in the sorter at a flush of its context sends the group again with the new
-epoch, because committed stores must survive the flush.
+.. list-table:: Drain stages of one group
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+   * - 0
+     - Read grant, data and index span
+   * - 1
+     - Data and indices taken, base added (or strided addresses taken)
+   * - 2
+     - Active elements marked, group queued for the sorter (4 groups a
+       context)
+   * - 3 or later
+     - Sorter intake, when the context wins it (see the sorter in the
+       microarchitecture guide)
+   * - intake + 12
+     - Sorted group written to the store group buffer
+
+The line poster of a context works on the oldest sorted group and the one
+after it. In each cycle it sends at most one line to each port's offer
+queue: for each port, the lowest line of that port not yet sent, from the
+oldest group that still has one. A line is one single-beat burst built from
+the line's members, so duplicate addresses keep the highest element. A
+group's place is freed when all its lines have been sent. A group that
+falls in one or two lines of different ports therefore leaves in one cycle,
+and a group of distinct lines keeps both ports busy, because a port that has
+sent its lines of the oldest group goes on with the next group.
+
+Each drain has an offer queue of two bursts per port. The port sees both
+entries, so it grants a drain's bursts on consecutive cycles, in queue
+order. Within a context the drain's writes reach each port in program
+order: the lines of one group in ascending address, groups in element
+order, and micro-ops in commit order. A burst of the line cutter waits
+until every group of older micro-ops of its context has left the sorter and
+the store group buffer, because the byte holds below see only writes that
+already wait for their B. The memory-order queue counts a burst from the
+cycle it enters an offer queue until its B response, so a store is never
+finished while one of its bursts still waits in the drain. A strided or
+indexed micro-op is counted as drained once its last group has been read.
 
 Write ordering
 ~~~~~~~~~~~~~~
@@ -607,32 +655,30 @@ with the start address of the burst.
 Write trackers and staging
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each port picks among the contexts whose burst is not held by weighted
+Each port picks among the contexts whose head burst is not held by weighted
 deficit arbitration with a cost of one per beat, the context's weight and
 its burst credit. A context takes a tracker only while it holds fewer than
 its ``wrtrk_min`` plus ``wrtrk_cap`` trackers on that port and the free
 trackers still cover every other enabled context's unused minimum. A context
 that waits only for a shared tracker keeps gaining credit. The tracker is
-allocated in the cycle in which the port loads the AW register, together
-with a staging buffer. The port has two staging buffers of 4 beats in a RAM
-behind ``sph_ram_1r1w``. The burst is copied into its buffer one beat a cycle
-while the other buffer drains on W, and W follows AW order. The hold check
-uses the trackers as they were one cycle earlier. That is safe because a
-port grants an offer only after it has seen it for a cycle, and the tracker
-of the context's previous burst on that port was allocated at that burst's
-grant, before the next offer could be seen. The port keeps the granted burst
-in a copy register, so the drain's buffer is free again at the grant. W
-sends a beat as soon as it has been copied, and it moves to the other
-buffer's first beat right after the last beat of this one, so the port can
-send a beat every cycle.
+allocated in the cycle in which the port loads the AW register, before the
+burst takes room in staging.
 
-Known limits
-~~~~~~~~~~~~
+The hold check is worked out one cycle ahead for both entries of each
+offer queue, against the trackers as they were at the start of that cycle.
+When the port grants the head in a cycle, the next entry becomes the head
+with its own hold, and it is also held if it shares a word with the burst
+just granted, whose tracker is not yet in the check. A burst is granted
+only after it has been in the queue for a cycle, so its hold is always
+known.
 
-A ``vs<n>r.v`` is checked against the window per 32-bit word from its
-address. Where the window's base or bound does not fall on such a word, the
-access traps at the first byte of the word that crosses
-it, although the bytes below the edge lie inside the window.
+Staging is one RAM of 8 beats per port behind ``sph_ram_1r1w``, used as a
+ring in AW order. A granted burst takes as many beats as it has, so a 4-beat
+burst fills while another drains on W (double buffering), and single-beat
+bursts of a scatter can stand 8 deep. The burst is copied into the ring one
+beat a cycle from a copy register, which frees the drain's offer at the
+grant. W sends a beat once it has been copied and the AW of its burst has
+been issued, one beat a cycle without a gap between bursts.
 
 Store path tests
 ~~~~~~~~~~~~~~~~
@@ -671,6 +717,31 @@ stores run with the reference model's ``mem_extended_legal`` switch set.
      - Ordered and unordered indexed stores at SEW 32 and 64 with index EEW
        32 and 64, with repeated indices.
      - Memory matches the reference.
+
+The drain's rates are measured by ``sph_drain_rate_probe`` in the testbench,
+which counts, from the first granted drain read of a store to its last W
+beat, the cycles in which the sorter takes a group and the cycles in which
+each port's W channel sends a beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Pass condition
+   * - ``scatter_rate``
+     - A ``vsuxei64.v`` and a ``vsoxei64.v`` at SEW 64 and LMUL 8, each
+       group of 16 indices falling in one or two lines.
+     - The sorter takes a group in at least 90% of the drain's cycles, and
+       memory matches the reference.
+   * - ``scatter_lines_rate``
+     - A ``vsuxei64.v`` at SEW 64 and LMUL 8 to distinct lines.
+     - Each port's W channel sends a beat in at least 90% of the drain's
+       cycles, and memory matches the reference.
+   * - ``strided_store_rate``
+     - A ``vsse64.v`` at LMUL 8 with a stride of one line.
+     - Each port's W channel sends a beat in at least 90% of the drain's
+       cycles, and memory matches the reference.
 
 The store path also has a testbench of its own (``dv/unit/store``), which
 ``make test-store`` runs on both builds in both simulators. It connects the

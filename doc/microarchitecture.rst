@@ -418,9 +418,9 @@ A ``vlm.v`` or ``vsm.v`` descriptor (``MemMask``) counts bytes in ``vl``
 and ``vstart``, so the window is checked per byte and a fault is reported at
 the first faulting byte. A ``vs<n>r.v`` descriptor (``MemWhole``) counts
 32-bit words, with the body rounded out to whole words, and ``stride`` holds
-vstart in bytes. Its window is checked per word, and the LSQ reports a fault
-at the first byte of the faulting word, or at the byte vstart when that word
-is the first of the body. The store drain starts a ``vs<n>r.v`` at the byte
+vstart in bytes. Its window is checked per byte, from the byte vstart to the
+last byte of the group, and the LSQ reports a fault at the first byte that
+lies outside the window. The store drain starts a ``vs<n>r.v`` at the byte
 vstart.
 
 A ``vlm.v`` is cut into lines like any unit-stride load, from the line that
@@ -816,9 +816,39 @@ Sorter
 ------
 
 Sorted groups wait behind the sorter in a load buffer and a store buffer per
-context. A group enters the sorter only when its buffer has room, counting
-the groups already in the sorter, so the sorter never stalls, and a store's
-drain can pass a load group of the same context that waits for that store.
+context. A group enters the sorter only with its place in its own context's
+buffer reserved, counting the groups already in the sorter. A load group
+that must wait for an older store or fence of its context waits in its own
+load buffer, never in the sorter. The sorter therefore never stalls on one
+context's lines, byte holds or ordering, and a store's drain can pass a load
+group of the same context that waits for that store.
+
+Three stages of the indexed path are shared by all contexts, and each
+takes one group of 16 addresses a cycle. Each picks a context by weighted
+deficit arbitration at a cost of one group (``sph_wdrr_arb``, the context's
+``weight`` and ``burst_credit``), so a weight-4 context gathering beside a
+weight-1 one gets four times its groups.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - A context requests it when
+   * - Index reader
+     - its indexed load micro-op has the index rows of its next group, its
+       mask if it is masked, and room in its load buffer
+   * - Sorter intake
+     - it has a strided load group from address generation, an indexed
+       load group at the index reader's output, or a store group from its
+       drain
+   * - Window check of indexed stores
+     - the oldest indexed store micro-op it has waiting for the check holds
+       its index rows and mask (see the memory ordering guide)
+
+Within a context the sorter intake takes the store group, the indexed load
+group and the strided load group in turn, skipping the kinds that are not
+waiting. An indexed load group waits at the index reader's output until its
+context wins the intake, and the index reader holds its pipeline meanwhile.
 
 The LSQ sends groups of up to 16 element addresses (``isc_in_t``) to the
 sorter, one group per cycle with a valid/ready handshake. The sorter orders
@@ -831,7 +861,10 @@ address and whose element number is lower has ``dup_drop`` set and is left
 out of ``line_members``. ``min_addr`` and ``max_addr`` are the lowest and
 highest valid addresses. A group never mixes contexts. The sorter's ready
 is low in reset and in the first cycle after it, and high in every later
-cycle in which its output is free.
+cycle in which its output is free. The output leaves 12 cycles after the
+intake (10 sort layers, the merge stage and the output register). A flush
+drops the flushed context's load groups in every stage, but never a store
+group, because a store group belongs to a committed store.
 
 Reads in flight at a flush
 --------------------------

@@ -272,6 +272,12 @@ the scatter tests also watch every write burst on the AXI write channel.
        micro-ops at LMUL 8 with writes completed out of order, and a scatter
        over four interleave chunks with several writes open. Each element
        must be written once and the highest element must win
+   * - ``scatter_rate``, ``scatter_lines_rate``, ``strided_store_rate``
+     - Drain rates measured by probes in the testbench: a ``vsuxei64.v``
+       and a ``vsoxei64.v`` at LMUL 8 whose groups each fall in one or two
+       lines keep the sorter's intake busy in at least 90% of the drain's
+       cycles, and a scatter of distinct lines and a strided store of one
+       line per element keep each W channel busy in at least 90% of them
    * - ``mem_masked_off_store``
      - Stores whose every element is masked off, which must make no request
    * - ``mem_scatter_hold``, ``drain_independent``
