@@ -63,14 +63,20 @@ module sph_isc
   end
 
   // Advance every stage together when the output is free
-  assign out_live = out_valid_q && (out_q.epoch == ctu_all_epoch_i[out_q.ctx]);
+  // Store groups belong to committed stores, so they outlive any flush of their context.
+  assign out_live = out_valid_q && (out_q.store || (out_q.epoch == ctu_all_epoch_i[out_q.ctx]));
   assign advance  = run_q && (!out_live || lsq_isc_ready_i);
 
-  // Drop a flushed context's groups in place, even while stalled
+  // Drop a flushed context's load groups in place, even while stalled
   always_comb begin
     flushed = '0;
     flushed[ctu_all_flush_i.ctx] = ctu_all_flush_i.valid;
   end
+
+  function automatic logic dropped(input logic [NumCtx-1:0] flush, input ctx_t ctx,
+                                   input logic store);
+    return flush[ctx] && !store;
+  endfunction
 
   assign isc_lsq_ready_o = advance;
   assign isc_lsq_valid_o = out_live;
@@ -78,8 +84,11 @@ module sph_isc
 
   // Sort layers
   assign sort_d[0] = lsq_isc_i;
-  assign sort_valid_d[0] = advance ? (lsq_isc_valid_i && !flushed[lsq_isc_i.ctx])
-                                   : (sort_valid_q[0] && !flushed[sort_q[0].ctx]);
+  assign sort_valid_d[0] = advance ? (lsq_isc_valid_i && !dropped(
+      flushed, lsq_isc_i.ctx, lsq_isc_i.store
+  )) : (sort_valid_q[0] && !dropped(
+      flushed, sort_q[0].ctx, sort_q[0].store
+  ));
 
   for (genvar level = 1; level <= SortLevels; level++) begin : gen_level
     for (genvar step = 0; step < level; step++) begin : gen_step
@@ -98,9 +107,11 @@ module sph_isc
       assign sort_d[Layer+1].store = sort_q[Layer].store;
       assign sort_d[Layer+1].tag = sort_q[Layer].tag;
       assign sort_d[Layer+1].eew64 = sort_q[Layer].eew64;
-      assign sort_valid_d[Layer+1] =
-          advance ? (sort_valid_q[Layer] && !flushed[sort_q[Layer].ctx])
-                  : (sort_valid_q[Layer+1] && !flushed[sort_q[Layer+1].ctx]);
+      assign sort_valid_d[Layer+1] = advance ? (sort_valid_q[Layer] && !dropped(
+          flushed, sort_q[Layer].ctx, sort_q[Layer].store
+      )) : (sort_valid_q[Layer+1] && !dropped(
+          flushed, sort_q[Layer+1].ctx, sort_q[Layer+1].store
+      ));
     end
   end
 
@@ -135,8 +146,11 @@ module sph_isc
     end
   end
 
-  assign merge_valid_d = advance ? (sort_valid_q[Layers] && !flushed[sort_q[Layers].ctx])
-                                 : (merge_valid_q && !flushed[merge_q.group.ctx]);
+  assign merge_valid_d = advance ? (sort_valid_q[Layers] && !dropped(
+      flushed, sort_q[Layers].ctx, sort_q[Layers].store
+  )) : (merge_valid_q && !dropped(
+      flushed, merge_q.group.ctx, merge_q.group.store
+  ));
 
   // Collect the members of every line
   always_comb begin
@@ -171,8 +185,9 @@ module sph_isc
     end
   end
 
-  assign out_valid_d = advance ? (merge_valid_q && !flushed[merge_q.group.ctx])
-                               : (out_valid_q && !flushed[out_q.ctx]);
+  assign out_valid_d = advance ? (merge_valid_q && !dropped(
+      flushed, merge_q.group.ctx, merge_q.group.store
+  )) : (out_valid_q && !(flushed[out_q.ctx] && !out_q.store));
 
   // Valid bits
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -253,7 +253,7 @@ module sph_isc_tb;
               entry.group.epoch == out_group.epoch) begin
             matched = 1'b1;
             check_group(entry.group, out_group);
-          end else if (entry.group.epoch != epoch[entry.group.ctx]) begin
+          end else if (!entry.group.store && entry.group.epoch != epoch[entry.group.ctx]) begin
             dropped++;
           end else begin
             fail($sformatf(
@@ -267,9 +267,10 @@ module sph_isc_tb;
         end
         if (!matched)
           fail($sformatf("group ctx %0d tag %0d out of nowhere", out_group.ctx, out_group.tag));
-        if (out_group.epoch != epoch[out_group.ctx] && cycle > flush_cycle[out_group.ctx] + 2)
+        if (!out_group.store && out_group.epoch != epoch[out_group.ctx] &&
+            cycle > flush_cycle[out_group.ctx] + 2)
           fail($sformatf(
-               "group ctx %0d tag %0d of a flushed epoch left the sorter",
+               "load group ctx %0d tag %0d of a flushed epoch left the sorter",
                out_group.ctx,
                out_group.tag
                ));
@@ -282,10 +283,10 @@ module sph_isc_tb;
   logic held_valid = 1'b0;
   always @(posedge clk) begin
     if (rst_n && held_valid && !out_valid &&
-        held.epoch == epoch[held.ctx] && cycle > flush_cycle[held.ctx] + 2)
+        (held.store || held.epoch == epoch[held.ctx]) && cycle > flush_cycle[held.ctx] + 2)
       fail("output valid withdrawn before it was taken");
     if (rst_n && held_valid && out_valid && out_group != held &&
-        held.epoch == epoch[held.ctx] && cycle > flush_cycle[held.ctx] + 2)
+        (held.store || held.epoch == epoch[held.ctx]) && cycle > flush_cycle[held.ctx] + 2)
       fail("output changed while it waited");
     held_valid <= rst_n && out_valid && !out_ready;
     held <= out_group;
