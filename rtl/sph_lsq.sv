@@ -69,8 +69,6 @@ module sph_lsq
   import sph_lsq_pkg::*;
   import sph_lsq_st_pkg::*;
 
-  localparam int CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
-
   // Per-context queues
   logic [NumCtx-1:0] ctx_flush;
   logic [NumCtx-1:0] ctx_disp;
@@ -110,12 +108,6 @@ module sph_lsq
   logic [NumCtx-1:0][NumPorts-1:0] line_req_valid;
   rd_req_t [NumCtx-1:0][NumPorts-1:0] line_req;
   logic [NumCtx-1:0][NumPorts-1:0] line_req_ready;
-  localparam int SortReqW = $clog2(2 * NumCtx);
-  logic [SortReqW-1:0] sort_last_q;
-  logic sort_found;
-  logic [SortReqW-1:0] sort_sel;
-  logic sort_idx;
-  logic sort_idx_last_q;
 
   // Ordering state per context
   logic [NumCtx-1:0][MoqEntries-1:0][MoqEntries-1:0] moq_block;
@@ -187,11 +179,15 @@ module sph_lsq
   logic [NumCtx-1:0] st_rd_req;
   sdb_idx_t [NumCtx-1:0] st_rd_slot;
   row_t [NumCtx-1:0] st_rd_row;
+  sdb_idx_t [NumCtx-1:0] st_rd_idx_slot;
+  row_t [NumCtx-1:0] st_rd_idx_row;
   logic [NumCtx-1:0] st_rd_gnt;
-  lg_row_data_t [NumLg-1:0] st_rd_data;
+  sdb_span_t st_rd_data;
+  sdb_span_t st_rd_idx_data;
   logic [NumCtx-1:0] st_free;
   sdb_idx_t [NumCtx-1:0] st_free_slot;
-  moq_idx_t [NumCtx-1:0] st_free_moq;
+  logic [NumCtx-1:0] st_uop_done;
+  moq_idx_t [NumCtx-1:0] st_uop_done_moq;
   logic [NumCtx-1:0] st_grp_valid;
   isc_in_t [NumCtx-1:0] st_grp;
   logic [NumCtx-1:0] st_grp_ready;
@@ -199,14 +195,16 @@ module sph_lsq
   logic [NumCtx-1:0][NumPorts-1:0] st_offer_valid;
   st_offer_t [NumCtx-1:0][NumPorts-1:0] st_offer;
   st_lines_t [NumCtx-1:0][NumPorts-1:0] st_lines;
-  logic [NumCtx-1:0][NumPorts-1:0] st_grant;
+  logic [NumCtx-1:0][NumPorts-1:0] st_next_valid;
+  st_offer_t [NumCtx-1:0][NumPorts-1:0] st_next_offer;
   logic [NumCtx-1:0][NumPorts-1:0] st_taken;
-  logic [NumCtx-1:0] st_post;
-  moq_idx_t [NumCtx-1:0] st_post_moq;
+  logic [NumCtx-1:0][NumPorts-1:0] st_post;
+  moq_idx_t [NumCtx-1:0][NumPorts-1:0] st_post_moq;
   logic [NumPorts-1:0][NumCtx-1:0] port_offer_valid;
   st_offer_t [NumPorts-1:0][NumCtx-1:0] port_offer;
   st_lines_t [NumPorts-1:0][NumCtx-1:0] port_lines;
-  logic [NumPorts-1:0][NumCtx-1:0] port_grant;
+  logic [NumPorts-1:0][NumCtx-1:0] port_next_valid;
+  st_offer_t [NumPorts-1:0][NumCtx-1:0] port_next_offer;
   logic [NumPorts-1:0][NumCtx-1:0] port_taken;
   st_done_t [NumPorts-1:0] wr_done;
   store_err_t [NumPorts-1:0] wr_err;
@@ -218,10 +216,6 @@ module sph_lsq
   lsq_done_t [NumCtx-1:0] rpt_done_data;
   row_post_t [NumCtx-1:0][NumLg-1:0] rpt_post_data;
   logic [NumCtx-1:0] rpt_grant;
-  logic [CtxIdxW-1:0] rpt_last_q;
-  lsq_done_t done_q;
-  row_post_t [NumLg-1:0] post_q;
-  store_err_t store_err_q;
 
   // Fault-only-first results
   logic [NumCtx-1:0] fof_valid;
@@ -297,8 +291,8 @@ module sph_lsq
         .sdb_look_ready_i(sdb_look_ready[c]),
         .drain_look_moq_i(st_look_moq[c]),
         .drain_info_o    (st_desc[c]),
-        .drain_uop_done_i(st_free[c]),
-        .drain_uop_moq_i (st_free_moq[c]),
+        .drain_uop_done_i(st_uop_done[c]),
+        .drain_uop_moq_i (st_uop_done_moq[c]),
         .burst_inc_i     (st_post[c]),
         .burst_inc_moq_i (st_post_moq[c]),
         .burst_dec_i     (burst_dec[c]),
@@ -376,45 +370,46 @@ module sph_lsq
         .req_ready_i    (req_ready[c])
     );
 
-    assign grp_ready[c] = isc_lsq_ready_i && sort_found && !sort_idx && (sort_sel == SortReqW'(c));
-    assign st_grp_ready[c] = isc_lsq_ready_i && sort_found && !sort_idx
-        && (sort_sel == SortReqW'(NumCtx + c));
     assign st_srt_valid[c] = isc_lsq_valid_i && isc_lsq_i.store && (isc_lsq_i.ctx == ctx_t'(c));
     assign idx_start_moq[c] = ag_ptr[c][MoqW-1:0];
     assign idx_start_desc[c] = moq_desc[c][ag_ptr[c][MoqW-1:0]];
     assign sort_sent[c] = (grp_valid[c] && grp_ready[c]) || idx_sent[c];
 
     sph_lsq_drain u_drain (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .ctx_i        (ctx_t'(c)),
-        .epoch_i      (ctu_all_epoch_i[c]),
-        .flush_i      (ctx_flush[c]),
-        .slot_valid_i (st_head_valid[c]),
-        .slot_i       (st_head[c]),
-        .slot_take_o  (st_take[c]),
-        .look_moq_o   (st_look_moq[c]),
-        .desc_i       (st_desc[c]),
-        .rd_req_o     (st_rd_req[c]),
-        .rd_slot_o    (st_rd_slot[c]),
-        .rd_row_o     (st_rd_row[c]),
-        .rd_gnt_i     (st_rd_gnt[c]),
-        .rd_data_i    (st_rd_data),
-        .free_o       (st_free[c]),
-        .free_slot_o  (st_free_slot[c]),
-        .free_moq_o   (st_free_moq[c]),
-        .grp_valid_o  (st_grp_valid[c]),
-        .grp_o        (st_grp[c]),
-        .grp_ready_i  (st_grp_ready[c]),
-        .srt_valid_i  (st_srt_valid[c]),
-        .srt_i        (isc_lsq_i),
-        .offer_valid_o(st_offer_valid[c]),
-        .offer_o      (st_offer[c]),
-        .lines_o      (st_lines[c]),
-        .grant_i      (st_grant[c]),
-        .taken_i      (st_taken[c]),
-        .post_o       (st_post[c]),
-        .post_moq_o   (st_post_moq[c])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .ctx_i         (ctx_t'(c)),
+        .epoch_i       (ctu_all_epoch_i[c]),
+        .slot_valid_i  (st_head_valid[c]),
+        .slot_i        (st_head[c]),
+        .slot_take_o   (st_take[c]),
+        .look_moq_o    (st_look_moq[c]),
+        .desc_i        (st_desc[c]),
+        .rd_req_o      (st_rd_req[c]),
+        .rd_slot_o     (st_rd_slot[c]),
+        .rd_row_o      (st_rd_row[c]),
+        .rd_idx_slot_o (st_rd_idx_slot[c]),
+        .rd_idx_row_o  (st_rd_idx_row[c]),
+        .rd_gnt_i      (st_rd_gnt[c]),
+        .rd_data_i     (st_rd_data),
+        .rd_idx_data_i (st_rd_idx_data),
+        .free_o        (st_free[c]),
+        .free_slot_o   (st_free_slot[c]),
+        .uop_done_o    (st_uop_done[c]),
+        .uop_done_moq_o(st_uop_done_moq[c]),
+        .grp_valid_o   (st_grp_valid[c]),
+        .grp_o         (st_grp[c]),
+        .grp_ready_i   (st_grp_ready[c]),
+        .srt_valid_i   (st_srt_valid[c]),
+        .srt_i         (isc_lsq_i),
+        .offer_valid_o (st_offer_valid[c]),
+        .offer_o       (st_offer[c]),
+        .lines_o       (st_lines[c]),
+        .next_valid_o  (st_next_valid[c]),
+        .next_offer_o  (st_next_offer[c]),
+        .taken_i       (st_taken[c]),
+        .post_o        (st_post[c]),
+        .post_moq_o    (st_post_moq[c])
     );
 
     // Sorted lines go ahead of bursts, which start only when no group is held
@@ -430,7 +425,8 @@ module sph_lsq
       assign port_offer_valid[p][c] = st_offer_valid[c][p];
       assign port_offer[p][c] = st_offer[c][p];
       assign port_lines[p][c] = st_lines[c][p];
-      assign st_grant[c][p] = port_grant[p][c];
+      assign port_next_valid[p][c] = st_next_valid[c][p];
+      assign port_next_offer[p][c] = st_next_offer[c][p];
       assign st_taken[c][p] = port_taken[p][c];
     end
   end
@@ -479,7 +475,8 @@ module sph_lsq
         .offer_valid_i(port_offer_valid[p]),
         .offer_i      (port_offer[p]),
         .lines_i      (port_lines[p]),
-        .grant_o      (port_grant[p]),
+        .next_valid_i (port_next_valid[p]),
+        .next_offer_i (port_next_offer[p]),
         .taken_o      (port_taken[p]),
         .aw_valid_o   (lsq_mem_aw_valid_o[p]),
         .aw_o         (lsq_mem_aw_o[p]),
@@ -562,88 +559,62 @@ module sph_lsq
   );
 
   sph_lsq_sdb u_sdb (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .cfg_i       (cfg_all_ctx_i),
-      .flush_i     (ctu_all_flush_i),
-      .epoch_i     (ctu_all_epoch_i),
-      .commit_i    (ctu_all_commit_i),
-      .desc_i      (moq_desc),
-      .disp_valid_i(issue_lsq_valid_i),
-      .disp_uop_i  (issue_all_uop_i),
-      .credit_o    (lsq_issue_sdb_credit_o),
-      .shared_o    (lsq_issue_sdb_shared_o),
-      .wait_o      (lsq_issue_sdb_wait_o),
-      .xfer_i      (lg_lsq_xfer_i),
-      .mask_i      (xlu_all_mask_i),
-      .look_moq_i  (sdb_look_moq),
-      .look_uop_i  (sdb_look_uop),
-      .look_ready_o(sdb_look_ready),
-      .fault_o     (st_fault),
-      .fault_moq_o (st_fault_moq),
-      .fault_elem_o(st_fault_elem),
-      .fault_mis_o (st_fault_mis),
-      .head_valid_o(st_head_valid),
-      .head_o      (st_head),
-      .take_i      (st_take),
-      .free_i      (st_free),
-      .free_slot_i (st_free_slot),
-      .rd_req_i    (st_rd_req),
-      .rd_slot_i   (st_rd_slot),
-      .rd_row_i    (st_rd_row),
-      .rd_gnt_o    (st_rd_gnt),
-      .rd_data_o   (st_rd_data)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_all_ctx_i),
+      .flush_i      (ctu_all_flush_i),
+      .epoch_i      (ctu_all_epoch_i),
+      .commit_i     (ctu_all_commit_i),
+      .desc_i       (moq_desc),
+      .disp_valid_i (issue_lsq_valid_i),
+      .disp_uop_i   (issue_all_uop_i),
+      .credit_o     (lsq_issue_sdb_credit_o),
+      .shared_o     (lsq_issue_sdb_shared_o),
+      .wait_o       (lsq_issue_sdb_wait_o),
+      .xfer_i       (lg_lsq_xfer_i),
+      .mask_i       (xlu_all_mask_i),
+      .look_moq_i   (sdb_look_moq),
+      .look_uop_i   (sdb_look_uop),
+      .look_ready_o (sdb_look_ready),
+      .fault_o      (st_fault),
+      .fault_moq_o  (st_fault_moq),
+      .fault_elem_o (st_fault_elem),
+      .fault_mis_o  (st_fault_mis),
+      .head_valid_o (st_head_valid),
+      .head_o       (st_head),
+      .take_i       (st_take),
+      .free_i       (st_free),
+      .free_slot_i  (st_free_slot),
+      .rd_req_i     (st_rd_req),
+      .rd_slot_i    (st_rd_slot),
+      .rd_row_i     (st_rd_row),
+      .rd_idx_slot_i(st_rd_idx_slot),
+      .rd_idx_row_i (st_rd_idx_row),
+      .rd_gnt_o     (st_rd_gnt),
+      .rd_data_o    (st_rd_data),
+      .rd_idx_data_o(st_rd_idx_data)
   );
 
-  // Grant one context report per cycle, round robin
-  always_comb begin
-    logic found;
-    rpt_grant = '0;
-    found = 1'b0;
-    for (int k = 1; k <= NumCtx; k++) begin
-      logic [CtxIdxW-1:0] c;
-      c = rpt_last_q + CtxIdxW'(k);
-      if (!found && rpt_valid[c]) begin
-        rpt_grant[c] = 1'b1;
-        found = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rpt_last_q <= CtxIdxW'(NumCtx - 1);
-      done_q <= '0;
-      post_q <= '0;
-      store_err_q <= '0;
-    end else begin
-      done_q <= '0;
-      post_q <= '0;
-      for (int c = 0; c < NumCtx; c++) begin
-        if (rpt_grant[c]) begin
-          rpt_last_q <= CtxIdxW'(c);
-          if (rpt_done[c]) begin
-            done_q <= rpt_done_data[c];
-            done_q.ctx <= ctx_t'(c);
-          end
-          if (rpt_post[c]) begin
-            for (int g = 0; g < NumLg; g++) begin
-              post_q[g] <= rpt_post_data[c][g];
-              post_q[g].ctx <= ctx_t'(c);
-            end
-          end
-        end
-      end
-      store_err_q <= '0;
-      for (int p = NumPorts - 1; p >= 0; p--) begin
-        if (wr_err[p].valid) store_err_q <= wr_err[p];
-      end
-    end
-  end
-
-  assign lsq_ctu_done_o = done_q;
-  assign lsq_rs_post_o = post_q;
-  assign lsq_all_store_err_o = store_err_q;
+  // Reports, store errors and fault-only-first results
+  sph_lsq_report u_report (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (ctx_flush),
+      .rpt_valid_i    (rpt_valid),
+      .rpt_post_i     (rpt_post),
+      .rpt_done_i     (rpt_done),
+      .rpt_done_data_i(rpt_done_data),
+      .rpt_post_data_i(rpt_post_data),
+      .rpt_grant_o    (rpt_grant),
+      .wr_err_i       (wr_err),
+      .fof_valid_i    (fof_valid),
+      .fof_trap_i     (fof_trap),
+      .fof_vl_i       (fof_vl),
+      .done_o         (lsq_ctu_done_o),
+      .post_o         (lsq_rs_post_o),
+      .store_err_o    (lsq_all_store_err_o),
+      .fof_o          (lsq_issue_fof_o)
+  );
 
   // Memory stall per context
   always_comb begin
@@ -651,111 +622,27 @@ module sph_lsq
     for (int p = 0; p < NumPorts; p++) lsq_cfg_mem_stall_o |= port_stall[p];
   end
 
-  // Pick a group for the sorter, round robin over strided load and store groups
-  // Strided load groups sit at requests 0 to NumCtx - 1 and store groups above them. Every kind
-  // is offered only while its buffer behind the sorter has room for it.
-  logic [2*NumCtx-1:0] sort_req;
-  assign sort_req = {st_grp_valid, grp_valid};
-
-  always_comb begin
-    sort_found = 1'b0;
-    sort_sel   = '0;
-    for (int k = 1; k <= 2 * NumCtx; k++) begin
-      logic [SortReqW:0] r;
-      r = {1'b0, sort_last_q} + (SortReqW + 1)'(k);
-      if (r >= (SortReqW + 1)'(2 * NumCtx)) r = r - (SortReqW + 1)'(2 * NumCtx);
-      if (!sort_found && sort_req[r[SortReqW-1:0]]) begin
-        sort_found = 1'b1;
-        sort_sel   = r[SortReqW-1:0];
-      end
-    end
-  end
-
-  // Alternate indexed load groups with the round robin when both wait
-  assign sort_idx = idx_grp_valid && (!sort_found || !sort_idx_last_q);
-  assign idx_grp_ready = isc_lsq_ready_i && sort_idx;
-
-  always_comb begin
-    if (sort_idx) begin
-      lsq_isc_o = idx_grp;
-    end else if (sort_sel >= SortReqW'(NumCtx)) begin
-      lsq_isc_o = st_grp[CtxIdxW'(sort_sel-SortReqW'(NumCtx))];
-    end else begin
-      lsq_isc_o = grp[CtxIdxW'(sort_sel)];
-      lsq_isc_o.ctx = ctx_t'(sort_sel);
-    end
-  end
-
-  assign lsq_isc_valid_o = sort_found || idx_grp_valid;
+  // Sorter intake, by weighted deficit over the contexts
+  sph_lsq_intake u_intake (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cfg_i      (cfg_all_ctx_i),
+      .ld_valid_i (grp_valid),
+      .ld_i       (grp),
+      .ld_ready_o (grp_ready),
+      .idx_valid_i(idx_grp_valid),
+      .idx_i      (idx_grp),
+      .idx_ready_o(idx_grp_ready),
+      .st_valid_i (st_grp_valid),
+      .st_i       (st_grp),
+      .st_ready_o (st_grp_ready),
+      .isc_valid_o(lsq_isc_valid_o),
+      .isc_o      (lsq_isc_o),
+      .isc_ready_i(isc_lsq_ready_i)
+  );
 
   // The buffers behind the sorter always have room, so sorted groups never wait
   assign lsq_isc_ready_o = 1'b1;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sort_last_q <= SortReqW'(2 * NumCtx - 1);
-      sort_idx_last_q <= 1'b0;
-    end else if (lsq_isc_valid_o && isc_lsq_ready_i) begin
-      if (!sort_idx) sort_last_q <= sort_sel;
-      sort_idx_last_q <= sort_idx;
-    end
-  end
-
-  // Hold each context's fault-only-first result until it goes to decode
-  // Decode holds a context behind its fault-only-first load, so a context has at most one result.
-  logic [NumCtx-1:0] fof_pend_q;
-  logic [NumCtx-1:0] fof_trap_q;
-  vl_t [NumCtx-1:0] fof_vl_q;
-  logic [NumCtx-1:0] fof_send;
-  fof_done_t fof_q;
-
-  always_comb begin
-    logic found;
-    found = 1'b0;
-    fof_send = '0;
-    for (int c = 0; c < NumCtx; c++) begin
-      if (!found && fof_pend_q[c] && !ctx_flush[c]) begin
-        fof_send[c] = 1'b1;
-        found = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fof_pend_q <= '0;
-      fof_trap_q <= '0;
-      fof_vl_q   <= '0;
-    end else begin
-      for (int c = 0; c < NumCtx; c++) begin
-        if (ctx_flush[c] || fof_send[c]) begin
-          fof_pend_q[c] <= 1'b0;
-        end else if (fof_valid[c]) begin
-          fof_pend_q[c] <= 1'b1;
-          fof_trap_q[c] <= fof_trap[c];
-          fof_vl_q[c]   <= fof_vl[c];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fof_q <= '0;
-    end else begin
-      fof_q <= '0;
-      for (int c = 0; c < NumCtx; c++) begin
-        if (fof_send[c]) begin
-          fof_q.valid <= 1'b1;
-          fof_q.ctx <= ctx_t'(c);
-          fof_q.trap <= fof_trap_q[c];
-          fof_q.vl <= fof_vl_q[c];
-        end
-      end
-    end
-  end
-
-  assign lsq_issue_fof_o = fof_q;
 
   // Flag memory work in flight
   // A flushed context's reads still on AXI hold their trackers after the queue drops them.

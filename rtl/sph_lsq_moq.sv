@@ -79,8 +79,8 @@ module sph_lsq_moq
     output st_desc_t                drain_info_o,
     input  logic                    drain_uop_done_i,
     input  moq_idx_t                drain_uop_moq_i,
-    input  logic                    burst_inc_i,
-    input  moq_idx_t                burst_inc_moq_i,
+    input  logic     [NumPorts-1:0] burst_inc_i,
+    input  moq_idx_t [NumPorts-1:0] burst_inc_moq_i,
     input  logic     [NumPorts-1:0] burst_dec_i,
     input  moq_idx_t [NumPorts-1:0] burst_dec_moq_i,
 
@@ -122,6 +122,7 @@ module sph_lsq_moq
   addr_t [N-1:0] hi_q;
   vl_t [N-1:0] wf_q;
   logic [N-1:0] wf_mis_q;
+  logic [N-1:0][1:0] wf_byte_q;
   vl_t [N-1:0] bus_fault_q;
   logic [N-1:0][N-1:0] block_q;
   logic [N-1:0][3:0] cuops_q;
@@ -273,7 +274,8 @@ module sph_lsq_moq
     int shift;
     logic [VlW:0] vl_up;
     shift = unit_log(b_desc.mode, b_desc.eew64);
-    b_lo = b_desc.base + (addr_t'(b_desc.vstart) << shift);
+    b_lo  = b_desc.base + (addr_t'(b_desc.vstart) << shift);
+    if (word_run(b_desc.mode)) b_lo = b_desc.base + addr_t'(b_desc.stride[VstartW-1:0]);
     b_hi = b_desc.base + (addr_t'(b_desc.vl) << shift);
     b_room = {1'b0, cfg_i.win_bound} - {1'b0, b_desc.base};
     vl_up = {1'b0, b_desc.vl} +
@@ -289,6 +291,7 @@ module sph_lsq_moq
 
   // Check the window and ordering of the new descriptor
   vl_t c_wf;
+  logic [1:0] c_wf_byte;
   logic c_mis;
   logic [N-1:0] c_block;
   mem_desc_t c_desc;
@@ -296,10 +299,15 @@ module sph_lsq_moq
   always_comb begin
     int shift;
     logic [AddrW:0] limit;
+    logic [AddrW:0] first_byte;
+    logic [AddrW:0] fault_byte;
+    first_byte = '0;
+    fault_byte = '0;
     shift = unit_log(c_desc.mode, c_desc.eew64);
     c_mis = c_desc.eew64 ? (c_desc.base[2:0] != '0) : (c_desc.base[1:0] != '0);
     limit = c_room_q[AddrW] ? '0 : (c_room_q >> shift);
-    c_wf  = c_desc.vl;
+    c_wf = c_desc.vl;
+    c_wf_byte = '0;
 
     // Byte elements are never misaligned
     if (c_desc.mode inside {MemWhole, MemMask}) c_mis = 1'b0;
@@ -308,6 +316,19 @@ module sph_lsq_moq
         c_wf = c_desc.vstart;
       end else if (limit < (AddrW + 1)'(c_desc.vl)) begin
         c_wf = (limit > (AddrW + 1)'(c_desc.vstart)) ? vl_t'(limit) : c_desc.vstart;
+      end
+
+      // Check a word run to the byte, faulting at the first byte past the bound
+      if (word_run(c_desc.mode)) begin
+        first_byte = (AddrW + 1)'(c_desc.stride[VstartW-1:0]);
+        fault_byte = (c_room_q[AddrW] || (c_room_q < first_byte)) ? first_byte : c_room_q;
+        if (c_lo_q < c_win_base_q) begin
+          c_wf = c_desc.vstart;
+          c_wf_byte = first_byte[1:0];
+        end else if (fault_byte < ((AddrW + 1)'(c_desc.vl) << 2)) begin
+          c_wf = vl_t'(fault_byte >> 2);
+          c_wf_byte = fault_byte[1:0];
+        end
       end
     end
     c_block = '0;
@@ -408,14 +429,12 @@ module sph_lsq_moq
   assign sdb_look_moq_o = wk_idx;
   assign sdb_look_uop_o = wk_uop_q;
 
-  // Report a fault of a word-run EEW 8 access at its first byte
-  // The first word of the body may start at a byte vstart, which the stride holds.
+  // Report a fault of a word-run EEW 8 access at its faulting byte
   vstart_t wk_fault_byte;
   always_comb begin
     wk_fault_byte = vstart_t'(wk_fault_elem);
     if (word_run(wk_desc.mode)) begin
-      wk_fault_byte = (wk_fault_elem == wk_desc.vstart) ? vstart_t'(wk_desc.stride)
-          : vstart_t'(wk_fault_elem) << 2;
+      wk_fault_byte = (vstart_t'(wk_fault_elem) << 2) + vstart_t'(wf_byte_q[wk_idx]);
     end
   end
 
@@ -518,6 +537,7 @@ module sph_lsq_moq
     drain_info_o.elem_lo = drain_desc.vstart;
     drain_info_o.lo_byte = (drain_desc.mode == MemWhole) ? drain_desc.stride[1:0] : '0;
     drain_info_o.elem_hi = (wf_q[drain_look_moq_i] < drain_desc.vl) ? wf_q[drain_look_moq_i] : drain_desc.vl;
+    drain_info_o.hi_byte = (wf_q[drain_look_moq_i] < drain_desc.vl) ? wf_byte_q[drain_look_moq_i] : '0;
   end
 
   // Update entries
@@ -532,6 +552,7 @@ module sph_lsq_moq
       hi_q <= '0;
       wf_q <= '0;
       wf_mis_q <= '0;
+      wf_byte_q <= '0;
       bus_fault_q <= '0;
       block_q <= '0;
       cuops_q <= '0;
@@ -566,6 +587,7 @@ module sph_lsq_moq
         lo_q[c_idx_q] <= c_lo_q;
         hi_q[c_idx_q] <= c_hi_q;
         wf_q[c_idx_q] <= c_wf;
+        wf_byte_q[c_idx_q] <= c_wf_byte;
         wf_mis_q[c_idx_q] <= c_mis;
         block_q[c_idx_q] <= c_block;
         nlive_q[c_idx_q] <= c_nlive_q;
@@ -636,7 +658,9 @@ module sph_lsq_moq
       for (int j = 0; j < N; j++) begin
         logic [BurstCntW-1:0] bursts;
         bursts = bursts_q[j];
-        if (burst_inc_i && burst_inc_moq_i == MoqW'(j)) bursts = bursts + 1'b1;
+        for (int p = 0; p < NumPorts; p++) begin
+          if (burst_inc_i[p] && burst_inc_moq_i[p] == MoqW'(j)) bursts = bursts + 1'b1;
+        end
         for (int p = 0; p < NumPorts; p++) begin
           if (burst_dec_i[p] && burst_dec_moq_i[p] == MoqW'(j)) bursts = bursts - 1'b1;
         end

@@ -214,22 +214,41 @@ module sph_lsq_rdidx
     end
   end
 
-  // Pick a context for the read port, round robin
-  logic [CtxIdxW-1:0] last_pick_q;
+  // Pick a context for the read port by weighted deficit, one group a cycle
+  logic [NumCtx-1:0] pick_req;
+  logic [NumCtx-1:0][WeightW-1:0] pick_weight;
+  logic [NumCtx-1:0][CreditW-1:0] pick_burst;
+  logic [NumCtx-1:0][CreditW+1:0] pick_credit;
+  logic [NumCtx-1:0] pick_grant;
   logic pick_valid;
   logic [CtxIdxW-1:0] pick;
   always_comb begin
-    pick_valid = 1'b0;
-    pick = '0;
-    for (int k = 1; k <= NumCtx; k++) begin
-      logic [CtxIdxW-1:0] c;
-      c = last_pick_q + CtxIdxW'(k);
-      if (!pick_valid && want[c] && !flush_i[c]) begin
-        pick_valid = 1'b1;
-        pick = c;
-      end
+    for (int c = 0; c < NumCtx; c++) begin
+      pick_req[c] = want[c] && !flush_i[c];
+      pick_weight[c] = (cfg_i[c].weight == '0) ? WeightW'(1) : cfg_i[c].weight;
+      pick_burst[c] = cfg_i[c].burst_credit;
     end
   end
+
+  sph_wdrr_arb #(
+      .N      (NumCtx),
+      .WeightW(WeightW),
+      .CostW  (1),
+      .CreditW(CreditW)
+  ) u_pick_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (pick_req),
+      .wait_i       ('0),
+      .cost_i       ('1),
+      .weight_i     (pick_weight),
+      .burst_i      (pick_burst),
+      .credit_o     (pick_credit),
+      .grant_o      (pick_grant),
+      .grant_valid_o(pick_valid),
+      .grant_idx_o  (pick),
+      .advance_i    (advance)
+  );
 
   logic issue;
   ram_addr_t issue_addr;
@@ -372,15 +391,13 @@ module sph_lsq_rdidx
       a_valid_q <= 1'b0;
       b_valid_q <= 1'b0;
       c_valid_q <= 1'b0;
-      c_any_q <= 1'b0;
-      last_pick_q <= CtxIdxW'(NumCtx - 1);
+      c_any_q   <= 1'b0;
     end else begin
       if (advance) begin
         a_valid_q <= issue;
         b_valid_q <= a_valid_q && !a_kill;
         c_valid_q <= b_valid_q && !b_kill;
         c_any_q   <= c_any_d;
-        if (issue) last_pick_q <= pick;
       end else begin
         if (a_kill) a_valid_q <= 1'b0;
         if (b_kill) b_valid_q <= 1'b0;
@@ -520,6 +537,6 @@ module sph_lsq_rdidx
 
   // Descriptor fields that the walk does not read
   logic unused_fields;
-  assign unused_fields = ^{cfg_i, start_desc_i, desc_q, c_q, disp_uop_i};
+  assign unused_fields = ^{cfg_i, start_desc_i, desc_q, c_q, disp_uop_i, pick_credit, pick_grant};
 
 endmodule

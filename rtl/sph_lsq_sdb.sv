@@ -43,17 +43,22 @@ module sph_lsq_sdb
     input  logic     [NumCtx-1:0] free_i,
     input  sdb_idx_t [NumCtx-1:0] free_slot_i,
 
-    // Row reads of the drains
-    input  logic         [NumCtx-1:0] rd_req_i,
-    input  sdb_idx_t     [NumCtx-1:0] rd_slot_i,
-    input  row_t         [NumCtx-1:0] rd_row_i,
-    output logic         [NumCtx-1:0] rd_gnt_o,
-    output lg_row_data_t [ NumLg-1:0] rd_data_o
+    // Span reads of the drains, data and indices together
+    input  logic      [NumCtx-1:0] rd_req_i,
+    input  sdb_idx_t  [NumCtx-1:0] rd_slot_i,
+    input  row_t      [NumCtx-1:0] rd_row_i,
+    input  sdb_idx_t  [NumCtx-1:0] rd_idx_slot_i,
+    input  row_t      [NumCtx-1:0] rd_idx_row_i,
+    output logic      [NumCtx-1:0] rd_gnt_o,
+    output sdb_span_t              rd_data_o,
+    output sdb_span_t              rd_idx_data_o
 );
 
   localparam int S = NumSdbSlots;
   localparam int QPtrW = SdbW + 1;
   localparam int IdxCntW = $clog2(IdxRowsMax + 1);
+  localparam int ChkDepth = (S + 1) / 2;
+  localparam int ChkPtrW = $clog2(ChkDepth) + 1;
 
   // Slot state
   logic [S-1:0] valid_q;
@@ -189,9 +194,46 @@ module sph_lsq_sdb
     end
   end
 
+  // Queue indexed stores for the check in dispatch order, per context
+  sdb_idx_t [NumCtx-1:0][ChkDepth-1:0] chk_q;
+  logic [NumCtx-1:0][ChkPtrW-1:0] chk_rd_q;
+  logic [NumCtx-1:0][ChkPtrW-1:0] chk_wr_q;
+  logic [NumCtx-1:0] chk_head_valid;
+  sdb_idx_t [NumCtx-1:0] chk_head_slot;
+  logic [NumCtx-1:0] chk_pop;
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      chk_head_slot[c]  = chk_q[c][chk_rd_q[c][ChkPtrW-2:0]];
+      chk_head_valid[c] = (chk_rd_q[c] != chk_wr_q[c]) && check_want[chk_head_slot[c]];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_q <= '0;
+      chk_rd_q <= '0;
+      chk_wr_q <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        if (flush_i.valid && (flush_i.ctx == ctx_t'(c))) begin
+          chk_rd_q[c] <= '0;
+          chk_wr_q[c] <= '0;
+        end else begin
+          if (chk_pop[c]) chk_rd_q[c] <= chk_rd_q[c] + 1'b1;
+          if (take && disp_uop_i.idx_valid && (disp_uop_i.ctx == ctx_t'(c))) begin
+            chk_q[c][chk_wr_q[c][ChkPtrW-2:0]] <= take_slot[0];
+            chk_wr_q[c] <= chk_wr_q[c] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   logic chk_rd_req;
   sdb_idx_t chk_rd_slot;
   row_t chk_rd_row;
+  sdb_span_t chk_rd_data;
   logic chk_done;
   sdb_idx_t chk_done_slot;
 
@@ -201,8 +243,9 @@ module sph_lsq_sdb
       .cfg_i       (cfg_i),
       .flush_i     (flush_i),
       .desc_i      (desc_i),
-      .want_i      (check_want),
-      .ctx_i       (ctx_q),
+      .head_valid_i(chk_head_valid),
+      .head_slot_i (chk_head_slot),
+      .head_pop_o  (chk_pop),
       .moq_i       (moq_q),
       .uop_i       (uop_q),
       .idx_slot_i  (idx_slot_q),
@@ -212,7 +255,7 @@ module sph_lsq_sdb
       .rd_req_o    (chk_rd_req),
       .rd_slot_o   (chk_rd_slot),
       .rd_row_o    (chk_rd_row),
-      .rd_data_i   (rd_data_o),
+      .rd_data_i   (chk_rd_data),
       .done_o      (chk_done),
       .done_slot_o (chk_done_slot),
       .fault_o     (fault_o),
@@ -357,16 +400,12 @@ module sph_lsq_sdb
     end
   end
 
-  // Grant one row read a cycle, by weighted deficit over the drains
-  // The window check reads first, because the commit of its store waits for it.
-  logic [NumCtx-1:0] rd_req_open;
+  // Grant one span read a cycle, by weighted deficit over the drains
   logic rd_any;
   ctx_t rd_sel;
   logic [NumCtx-1:0][WeightW-1:0] rd_weight;
   logic [NumCtx-1:0][CreditW-1:0] rd_burst;
   logic [NumCtx-1:0][CreditW+1:0] rd_credit;
-
-  assign rd_req_open = chk_rd_req ? '0 : rd_req_i;
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
@@ -383,7 +422,7 @@ module sph_lsq_sdb
   ) u_rd_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (rd_req_open),
+      .req_i        (rd_req_i),
       .wait_i       ('0),
       .cost_i       ('1),
       .weight_i     (rd_weight),
@@ -395,37 +434,63 @@ module sph_lsq_sdb
       .advance_i    (rd_any)
   );
 
-  // Data and index rows, one RAM per lane group
-  for (genvar g = 0; g < NumLg; g++) begin : gen_ram
-    logic wr_en;
-    sdb_idx_t wr_slot;
-    row_t wr_row;
-    always_comb begin
-      wr_en   = (|xfer_hit[g]) || (|index_hit[g]);
-      wr_slot = '0;
-      wr_row  = xfer_i[g].row;
+  // Place transfer rows, the same in every RAM copy
+  logic [NumLg-1:0] wr_en;
+  sdb_idx_t [NumLg-1:0] wr_slot;
+  row_t [NumLg-1:0] wr_row;
+  lg_row_data_t [NumLg-1:0] wr_data;
+  always_comb begin
+    for (int g = 0; g < NumLg; g++) begin
+      wr_en[g]   = (|xfer_hit[g]) || (|index_hit[g]);
+      wr_slot[g] = '0;
+      wr_row[g]  = xfer_i[g].row;
+      wr_data[g] = xfer_i[g].data;
       for (int s = 0; s < S; s++) begin
-        if (xfer_hit[g][s]) wr_slot = sdb_idx_t'(s);
+        if (xfer_hit[g][s]) wr_slot[g] = sdb_idx_t'(s);
         if (index_hit[g][s]) begin
-          wr_slot = idx_slot_q[s][idx_cnt_q[s][g]>=IdxCntW'(RowsPerReg)];
-          wr_row  = row_t'(idx_cnt_q[s][g]);
+          wr_slot[g] = idx_slot_q[s][idx_cnt_q[s][g]>=IdxCntW'(RowsPerReg)];
+          wr_row[g]  = row_t'(idx_cnt_q[s][g]);
         end
       end
     end
-
-    sph_ram_1r1w #(
-        .Depth(S * RowsPerReg),
-        .Width(LgRowW)
-    ) u_ram (
-        .clk_i    (clk_i),
-        .rd_en_i  (rd_any || chk_rd_req),
-        .rd_addr_i(chk_rd_req ? {chk_rd_slot, chk_rd_row} : {rd_slot_i[rd_sel], rd_row_i[rd_sel]}),
-        .rd_data_o(rd_data_o[g]),
-        .wr_en_i  (wr_en),
-        .wr_addr_i({wr_slot, wr_row}),
-        .wr_data_i(xfer_i[g].data)
-    );
   end
+
+  // Copies for the window check, the drains' data and the drains' indices
+  sph_lsq_sdb_ram u_chk_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (wr_en),
+      .wr_slot_i(wr_slot),
+      .wr_row_i (wr_row),
+      .wr_data_i(wr_data),
+      .rd_en_i  (chk_rd_req),
+      .rd_slot_i(chk_rd_slot),
+      .rd_row_i (chk_rd_row),
+      .rd_data_o(chk_rd_data)
+  );
+
+  sph_lsq_sdb_ram u_data_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (wr_en),
+      .wr_slot_i(wr_slot),
+      .wr_row_i (wr_row),
+      .wr_data_i(wr_data),
+      .rd_en_i  (rd_any),
+      .rd_slot_i(rd_slot_i[rd_sel]),
+      .rd_row_i (rd_row_i[rd_sel]),
+      .rd_data_o(rd_data_o)
+  );
+
+  sph_lsq_sdb_ram u_idx_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (wr_en),
+      .wr_slot_i(wr_slot),
+      .wr_row_i (wr_row),
+      .wr_data_i(wr_data),
+      .rd_en_i  (rd_any),
+      .rd_slot_i(rd_idx_slot_i[rd_sel]),
+      .rd_row_i (rd_idx_row_i[rd_sel]),
+      .rd_data_o(rd_idx_data_o)
+  );
 
   // Fields that the buffer does not read
   logic unused_fields;

@@ -12,9 +12,12 @@ module sph_lsq_stchk
     input flush_t                                 flush_i,
     input mem_desc_t [NumCtx-1:0][MoqEntries-1:0] desc_i,
 
-    // Slots waiting for their check
-    input logic      [NumSdbSlots-1:0]                             want_i,
-    input ctx_t      [NumSdbSlots-1:0]                             ctx_i,
+    // Oldest micro-op of each context waiting for its check
+    input  logic     [NumCtx-1:0] head_valid_i,
+    input  sdb_idx_t [NumCtx-1:0] head_slot_i,
+    output logic     [NumCtx-1:0] head_pop_o,
+
+    // Slot fields
     input moq_idx_t  [NumSdbSlots-1:0]                             moq_i,
     input uop_idx_t  [NumSdbSlots-1:0]                             uop_i,
     input sdb_idx_t  [NumSdbSlots-1:0][              IdxSlots-1:0] idx_slot_i,
@@ -22,11 +25,11 @@ module sph_lsq_stchk
     input logic      [NumSdbSlots-1:0]                             masked_i,
     input uop_mask_t [NumSdbSlots-1:0]                             mask_i,
 
-    // Index row reads, served ahead of the drains
-    output logic                     rd_req_o,
-    output sdb_idx_t                 rd_slot_o,
-    output row_t                     rd_row_o,
-    input  lg_row_data_t [NumLg-1:0] rd_data_i,
+    // Index row reads from the check's own RAM copy
+    output logic      rd_req_o,
+    output sdb_idx_t  rd_slot_o,
+    output row_t      rd_row_o,
+    input  sdb_span_t rd_data_i,
 
     // Results
     output logic                  done_o,
@@ -37,104 +40,158 @@ module sph_lsq_stchk
     output logic                  fault_mis_o
 );
 
-  localparam int S = NumSdbSlots;
   localparam int RegLog = $clog2(RegBytes);
   localparam int ChkW = NumLanes;
   localparam int ChkLog = $clog2(ChkW);
   localparam int PartW = 4;
   localparam int MaskIdxW = $clog2(MaxElemsPerReg);
   localparam int SpanRowW = $clog2(IdxRowsMax);
+  localparam int CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
 
   typedef logic [PartW-1:0] part_t;
 
-  // Job of one micro-op
-  logic job_q;
-  sdb_idx_t slot_q;
-  ctx_t ctx_q;
-  moq_idx_t moq_q;
-  uop_idx_t uop_q;
-  sdb_idx_t [IdxSlots-1:0] idx_slot_q;
-  part_t parts_q;
-  part_t next_q;
-  logic masked_q;
-  uop_mask_t mask_q;
-  addr_t base_q;
-  vl_t vl_q;
-  vl_t vstart_q;
-  logic idx64_q;
-  logic sew64_q;
-  addr_t last_q;
-  addr_t win_base_q;
-  logic empty_q;
-  logic cut_q;
+  // Part of one micro-op on its way through the check
+  typedef struct packed {
+    ctx_t ctx;
+    sdb_idx_t slot;
+    moq_idx_t moq;
+    uop_idx_t uop;
+    part_t part;
+    logic first;
+    logic last;
+    logic masked;
+    uop_mask_t mask;
+    addr_t base;
+    vl_t vl;
+    vl_t vstart;
+    logic idx64;
+    logic sew64;
+    addr_t bound_last;
+    addr_t win_base;
+    logic empty;
+  } part_info_t;
 
-  // Read and check stages
-  logic a_valid_q;
-  part_t a_part_q;
-  logic a_last_q;
-  logic b_valid_q;
-  part_t b_part_q;
-  logic b_last_q;
-  logic [ChkW-1:0][XlenW-1:0] b_addr_q;
-
-  logic kill;
-  assign kill = flush_i.valid && (flush_i.ctx == ctx_q);
-
-  // Pick the next slot, round robin from the last one
-  logic [SdbW-1:0] last_pick_q;
-  logic pick_valid;
-  sdb_idx_t pick;
+  logic [NumCtx-1:0] killed;
   always_comb begin
-    pick_valid = 1'b0;
-    pick = '0;
-    for (int k = 1; k <= S; k++) begin
+    killed = '0;
+    killed[flush_i.ctx] = flush_i.valid;
+  end
+
+  // Parts issued so far of each context's head
+  part_t [NumCtx-1:0] next_q;
+
+  // Work out the next part of every context
+  mem_desc_t [NumCtx-1:0] head_desc;
+  part_info_t [NumCtx-1:0] cand;
+  logic [NumCtx-1:0] cand_valid;
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
       sdb_idx_t s;
-      s = last_pick_q + SdbW'(k);
-      if (!pick_valid && want_i[s] && !(flush_i.valid && flush_i.ctx == ctx_i[s])) begin
-        pick_valid = 1'b1;
-        pick = s;
-      end
+      logic [AddrW:0] last;
+      part_t parts;
+      s = head_slot_i[c];
+      head_desc[c] = desc_i[c][moq_i[s]];
+      last = {1'b0, cfg_i[c].win_bound} - (head_desc[c].sew64 ? (AddrW + 1)'(8) : (AddrW + 1)'(4));
+      parts = head_desc[c].idx64 ? part_t'(idx_rows_i[s]) : part_t'(idx_rows_i[s]) << 1;
+      cand[c].ctx = ctx_t'(c);
+      cand[c].slot = s;
+      cand[c].moq = moq_i[s];
+      cand[c].uop = uop_i[s];
+      cand[c].part = next_q[c];
+      cand[c].first = (next_q[c] == '0);
+      cand[c].last = (next_q[c] + 1'b1 == parts);
+      cand[c].masked = masked_i[s];
+      cand[c].mask = mask_i[s];
+      cand[c].base = head_desc[c].base;
+      cand[c].vl = head_desc[c].vl;
+      cand[c].vstart = head_desc[c].vstart;
+      cand[c].idx64 = head_desc[c].idx64;
+      cand[c].sew64 = head_desc[c].sew64;
+      cand[c].bound_last = last[AddrW-1:0];
+      cand[c].win_base = cfg_i[c].win_base;
+      cand[c].empty = last[AddrW];
+      cand_valid[c] = head_valid_i[c] && !killed[c];
     end
   end
 
-  logic start;
-  assign start = !job_q && pick_valid;
+  // Pick a context by weighted deficit, one part a cycle
+  logic [NumCtx-1:0][WeightW-1:0] arb_weight;
+  logic [NumCtx-1:0][CreditW-1:0] arb_burst;
+  logic [NumCtx-1:0][CreditW+1:0] arb_credit;
+  logic [NumCtx-1:0] arb_grant;
+  logic arb_valid;
+  logic [CtxIdxW-1:0] arb_idx;
 
-  // Window of the picked store
-  mem_desc_t pick_desc;
-  logic [AddrW:0] pick_last;
-  assign pick_desc = desc_i[ctx_i[pick]][moq_i[pick]];
-  assign pick_last = {1'b0, cfg_i[ctx_i[pick]].win_bound}
-      - (pick_desc.sew64 ? (AddrW + 1)'(8) : (AddrW + 1)'(4));
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      arb_weight[c] = (cfg_i[c].weight == '0) ? WeightW'(1) : cfg_i[c].weight;
+      arb_burst[c]  = cfg_i[c].burst_credit;
+    end
+  end
 
-  // Read one part of an index row a cycle
+  sph_wdrr_arb #(
+      .N      (NumCtx),
+      .WeightW(WeightW),
+      .CostW  (1),
+      .CreditW(CreditW)
+  ) u_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (cand_valid),
+      .wait_i       ('0),
+      .cost_i       ('1),
+      .weight_i     (arb_weight),
+      .burst_i      (arb_burst),
+      .credit_o     (arb_credit),
+      .grant_o      (arb_grant),
+      .grant_valid_o(arb_valid),
+      .grant_idx_o  (arb_idx),
+      .advance_i    (arb_valid)
+  );
+
+  part_info_t pick;
+  assign pick = cand[arb_idx];
+
+  // Read one part of an index row
   // An index row holds ChkW indices of EEW 64 or twice as many of EEW 32, so EEW 32 rows are
   // read once per half.
-  logic issue;
   logic [SpanRowW-1:0] issue_row;
-  assign issue = job_q && (next_q != parts_q) && !kill;
-  assign issue_row = idx64_q ? SpanRowW'(next_q) : SpanRowW'(next_q >> 1);
+  assign issue_row = pick.idx64 ? SpanRowW'(pick.part) : SpanRowW'(pick.part >> 1);
 
-  assign rd_req_o = issue;
-  assign rd_slot_o = idx_slot_q[issue_row>=SpanRowW'(RowsPerReg)];
-  assign rd_row_o = row_t'(issue_row);
+  assign rd_req_o  = arb_valid;
+  assign rd_slot_o = idx_slot_i[pick.slot][issue_row>=SpanRowW'(RowsPerReg)];
+  assign rd_row_o  = row_t'(issue_row);
+
+  always_comb begin
+    head_pop_o = '0;
+    head_pop_o[arb_idx] = arb_valid && pick.last;
+  end
+
+  // Stages
+  logic a_valid_q;
+  part_info_t a_q;
+  logic [GroupRowLog > 0 ? GroupRowLog-1 : 0:0] a_bank_q;
+  logic b_valid_q;
+  part_info_t b_q;
+  logic [ChkW-1:0][XlenW-1:0] b_addr_q;
 
   // Add the base to every index of the part
   logic [ChkW-1:0][XlenW-1:0] b_addr_d;
   always_comb begin
     logic [RowW-1:0] row;
-    for (int g = 0; g < NumLg; g++) row[g*LgRowW+:LgRowW] = rd_data_i[g];
+    row = rd_data_i[0];
+    for (int b = 0; b < GroupRows; b++) begin
+      if (GroupRows == 1 || int'(a_bank_q) == b) row = rd_data_i[b];
+    end
     for (int q = 0; q < ChkW; q++) begin
       xlen_t index;
-      if (idx64_q) index = row[64*q+:64];
-      else index = XlenW'(row[32*(ChkW*int'(a_part_q[0])+q)+:32]);
-      b_addr_d[q] = XlenW'(base_q) + index;
+      if (a_q.idx64) index = row[64*q+:64];
+      else index = XlenW'(row[32*(ChkW*int'(a_q.part[0])+q)+:32]);
+      b_addr_d[q] = XlenW'(a_q.base) + index;
     end
   end
 
   // Check the window and alignment in element order
-  // The base is latched with the bound, so a window moved during the job never pairs a new
-  // base with an old bound.
   logic b_fault;
   vl_t  b_fault_elem;
   logic b_fault_mis;
@@ -148,13 +205,14 @@ module sph_lsq_stchk
       logic body;
       logic mis;
       logic out;
-      local_elem = ((MaskIdxW + 1)'(b_part_q) << ChkLog) + (MaskIdxW + 1)'(q);
-      elem = (vl_t'(uop_q) << (RegLog - (sew64_q ? 3 : 2))) + vl_t'(local_elem);
-      body = (elem >= vstart_q) && (elem < vl_q) && (!masked_q || mask_q[local_elem[MaskIdxW-1:0]]);
-      mis = sew64_q ? (b_addr_q[q][2:0] != '0) : (b_addr_q[q][1:0] != '0);
-      out = (b_addr_q[q][XlenW-1:AddrW] != '0) || empty_q
-          || (b_addr_q[q][AddrW-1:0] < win_base_q)
-          || (b_addr_q[q][AddrW-1:0] > last_q);
+      local_elem = ((MaskIdxW + 1)'(b_q.part) << ChkLog) + (MaskIdxW + 1)'(q);
+      elem = (vl_t'(b_q.uop) << (RegLog - (b_q.sew64 ? 3 : 2))) + vl_t'(local_elem);
+      body = (elem >= b_q.vstart) && (elem < b_q.vl)
+          && (!b_q.masked || b_q.mask[local_elem[MaskIdxW-1:0]]);
+      mis = b_q.sew64 ? (b_addr_q[q][2:0] != '0) : (b_addr_q[q][1:0] != '0);
+      out = (b_addr_q[q][XlenW-1:AddrW] != '0) || b_q.empty
+          || (b_addr_q[q][AddrW-1:0] < b_q.win_base)
+          || (b_addr_q[q][AddrW-1:0] > b_q.bound_last);
       if (body && (mis || out)) begin
         b_fault = 1'b1;
         b_fault_elem = elem;
@@ -163,66 +221,39 @@ module sph_lsq_stchk
     end
   end
 
-  // Report the first fault and the end of the job
+  // Report only the first fault of a micro-op
+  // Parts of one micro-op reach this stage in order, so a context's cut flag follows its
+  // micro-op from the first part on.
+  logic [NumCtx-1:0] cut_q;
+  logic b_live;
+  logic b_cut;
+  assign b_live = b_valid_q && !killed[b_q.ctx];
+  assign b_cut  = !b_q.first && cut_q[b_q.ctx];
+
   always_comb begin
     fault_o = '0;
-    fault_o[ctx_q] = b_valid_q && b_fault && !cut_q && !kill;
+    fault_o[b_q.ctx] = b_live && b_fault && !b_cut;
   end
-  assign fault_moq_o  = moq_q;
+  assign fault_moq_o  = b_q.moq;
   assign fault_elem_o = b_fault_elem;
   assign fault_mis_o  = b_fault_mis;
-  assign done_o       = b_valid_q && b_last_q && !kill;
-  assign done_slot_o  = slot_q;
+  assign done_o       = b_live && b_q.last;
+  assign done_slot_o  = b_q.slot;
 
-  // Job state
+  // Part counters
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_q <= 1'b0;
-      slot_q <= '0;
-      ctx_q <= '0;
-      moq_q <= '0;
-      uop_q <= '0;
-      idx_slot_q <= '0;
-      parts_q <= '0;
       next_q <= '0;
-      masked_q <= 1'b0;
-      mask_q <= '0;
-      base_q <= '0;
-      vl_q <= '0;
-      vstart_q <= '0;
-      idx64_q <= 1'b0;
-      sew64_q <= 1'b0;
-      last_q <= '0;
-      win_base_q <= '0;
-      empty_q <= 1'b0;
-      cut_q <= 1'b0;
-      last_pick_q <= SdbW'(S - 1);
-    end else if (start) begin
-      job_q <= 1'b1;
-      slot_q <= pick;
-      ctx_q <= ctx_i[pick];
-      moq_q <= moq_i[pick];
-      uop_q <= uop_i[pick];
-      idx_slot_q <= idx_slot_i[pick];
-      parts_q <= pick_desc.idx64 ? part_t'(idx_rows_i[pick]) : part_t'(idx_rows_i[pick]) << 1;
-      next_q <= '0;
-      masked_q <= masked_i[pick];
-      mask_q <= mask_i[pick];
-      base_q <= pick_desc.base;
-      vl_q <= pick_desc.vl;
-      vstart_q <= pick_desc.vstart;
-      idx64_q <= pick_desc.idx64;
-      sew64_q <= pick_desc.sew64;
-      last_q <= pick_last[AddrW-1:0];
-      win_base_q <= cfg_i[ctx_i[pick]].win_base;
-      empty_q <= pick_last[AddrW];
-      cut_q <= 1'b0;
-      last_pick_q <= pick;
-    end else if (kill || done_o) begin
-      job_q <= 1'b0;
+      cut_q  <= '0;
     end else begin
-      if (issue) next_q <= next_q + 1'b1;
-      if (|fault_o) cut_q <= 1'b1;
+      for (int c = 0; c < NumCtx; c++) begin
+        if (killed[c]) begin
+          next_q[c] <= '0;
+        end else if (arb_valid && (arb_idx == CtxIdxW'(c))) begin
+          next_q[c] <= pick.last ? '0 : next_q[c] + 1'b1;
+        end
+      end
+      if (b_live) cut_q[b_q.ctx] <= (b_fault || b_cut);
     end
   end
 
@@ -230,22 +261,20 @@ module sph_lsq_stchk
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       a_valid_q <= 1'b0;
-      a_part_q  <= '0;
-      a_last_q  <= 1'b0;
+      a_q <= '0;
+      a_bank_q <= '0;
       b_valid_q <= 1'b0;
-      b_part_q  <= '0;
-      b_last_q  <= 1'b0;
-      b_addr_q  <= '0;
+      b_q <= '0;
+      b_addr_q <= '0;
     end else begin
-      a_valid_q <= issue;
-      b_valid_q <= a_valid_q && !kill;
-      if (issue) begin
-        a_part_q <= next_q;
-        a_last_q <= (next_q + 1'b1 == parts_q);
+      a_valid_q <= arb_valid;
+      b_valid_q <= a_valid_q && !killed[a_q.ctx];
+      if (arb_valid) begin
+        a_q <= pick;
+        a_bank_q <= ($bits(a_bank_q))'(issue_row);
       end
       if (a_valid_q) begin
-        b_part_q <= a_part_q;
-        b_last_q <= a_last_q;
+        b_q <= a_q;
         b_addr_q <= b_addr_d;
       end
     end
@@ -253,6 +282,6 @@ module sph_lsq_stchk
 
   // Fields that the check does not read
   logic unused_fields;
-  assign unused_fields = ^{cfg_i, flush_i, pick_desc, idx_rows_i};
+  assign unused_fields = ^{cfg_i, flush_i, arb_credit, arb_grant, idx_rows_i, desc_i, b_q, head_desc};
 
 endmodule

@@ -10,11 +10,12 @@ module sph_lsq_wrport
 
     input ctx_cfg_t [NumCtx-1:0] cfg_i,
 
-    // Bursts offered by the drains
+    // Bursts offered by the drains, the head and the one behind it
     input  logic      [NumCtx-1:0] offer_valid_i,
     input  st_offer_t [NumCtx-1:0] offer_i,
     input  st_lines_t [NumCtx-1:0] lines_i,
-    output logic      [NumCtx-1:0] grant_o,
+    input  logic      [NumCtx-1:0] next_valid_i,
+    input  st_offer_t [NumCtx-1:0] next_offer_i,
     output logic      [NumCtx-1:0] taken_o,
 
     // AXI4 write
@@ -37,6 +38,17 @@ module sph_lsq_wrport
   localparam int ChunkLog = $clog2(InterleaveBytes);
   localparam int CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
   localparam int StageW = AxiDataW + AxiStrbW;
+  localparam int StageBeats = 2 * BurstLines;
+  localparam int StageIdxW = $clog2(StageBeats);
+  localparam int StageCntW = $clog2(StageBeats + 1);
+
+  typedef logic [StageIdxW-1:0] stage_idx_t;
+
+  // Burst of an offer shares a word with a tracker or another burst
+  function automatic logic overlap(input chunk_t chunk_a, input chunk_words_t words_a,
+                                   input chunk_t chunk_b, input chunk_words_t words_b);
+    return (chunk_a == chunk_b) && |(words_a & words_b);
+  endfunction
 
   // Trackers
   wr_trk_t [T-1:0] free_q;
@@ -50,43 +62,69 @@ module sph_lsq_wrport
   addr_t [T-1:0] trk_addr_q;
   chunk_words_t [T-1:0] trk_words_q;
 
-  // Holds, worked out one cycle ahead
-  logic [NumCtx-1:0] hold_q;
-  logic [NumCtx-1:0] seen_q;
+  // Holds, worked out one cycle ahead for the head and the next burst
+  logic [NumCtx-1:0] hold_head_q;
+  logic [NumCtx-1:0] hold_next_q;
+  logic [NumCtx-1:0] hold_self_q;
+  logic [NumCtx-1:0] seen_head_q;
+  logic [NumCtx-1:0] seen_next_q;
+  logic [NumCtx-1:0] granted_q;
 
   // Address channel register
   logic aw_valid_q;
   axi_aw_t aw_q;
-  logic aw_buf_q;
+  stage_idx_t aw_slot_q;
+  logic [1:0] aw_beats_m1_q;
 
-  // Staging buffers
-  logic [1:0] buf_busy_q;
-  logic [1:0] buf_full_q;
-  logic [1:0] buf_aw_q;
-  logic [1:0][1:0] buf_beats_m1_q;
-  logic next_buf_q;
+  // Staging ring
+  logic [StageCntW-1:0] stage_free_q;
+  stage_idx_t stage_tail_q;
+  logic [StageBeats-1:0] beat_written_q;
+  logic [StageBeats-1:0] beat_aw_q;
+  logic [StageBeats-1:0] beat_last_q;
   logic copy_active_q;
   logic [1:0] copy_beat_q;
   logic [1:0] copy_beats_m1_q;
-  logic copy_buf_q;
-  logic w_ptr_q;
-  logic [1:0] w_beat_q;
+  stage_idx_t copy_slot_q;
+  stage_idx_t w_head_q;
   logic w_data_q;
   logic [StageW-1:0] ram_rdata;
 
-  // Find earlier writes of the same context that share a byte with its offer
-  logic [NumCtx-1:0] hold_now;
+  // Find earlier writes of the same context that share a word with its offers
+  logic [NumCtx-1:0] hold_head_now;
+  logic [NumCtx-1:0] hold_next_now;
   always_comb begin
-    hold_now = '0;
+    hold_head_now = '0;
+    hold_next_now = '0;
     for (int t = 0; t < T; t++) begin
-      chunk_t offer_chunk;
-      chunk_words_t offer_words;
-      offer_chunk = offer_i[trk_ctx_q[t]].addr[AddrW-1:ChunkLog];
-      offer_words = offer_i[trk_ctx_q[t]].words;
-      if (trk_valid_q[t] && (trk_addr_q[t][AddrW-1:ChunkLog] == offer_chunk)
-          && |(trk_words_q[t] & offer_words)) begin
-        hold_now[trk_ctx_q[t]] = 1'b1;
+      if (trk_valid_q[t] && overlap(
+              trk_addr_q[t][AddrW-1:ChunkLog],
+              trk_words_q[t],
+              offer_i[trk_ctx_q[t]].addr[AddrW-1:ChunkLog],
+              offer_i[trk_ctx_q[t]].words
+          )) begin
+        hold_head_now[trk_ctx_q[t]] = 1'b1;
       end
+      if (trk_valid_q[t] && overlap(
+              trk_addr_q[t][AddrW-1:ChunkLog],
+              trk_words_q[t],
+              next_offer_i[trk_ctx_q[t]].addr[AddrW-1:ChunkLog],
+              next_offer_i[trk_ctx_q[t]].words
+          )) begin
+        hold_next_now[trk_ctx_q[t]] = 1'b1;
+      end
+    end
+  end
+
+  // Use the next burst's hold once the head has gone
+  // The head granted last cycle has no tracker in the check yet, so the next burst is also
+  // held when it shares a word with it.
+  logic [NumCtx-1:0] hold;
+  logic [NumCtx-1:0] seen;
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      hold[c] = granted_q[c] ? (hold_next_q[c] || hold_self_q[c]) : hold_head_q[c];
+      seen[c] = granted_q[c] ? seen_next_q[c] : seen_head_q[c];
     end
   end
 
@@ -124,13 +162,13 @@ module sph_lsq_wrport
   logic [CtxIdxW-1:0] arb_idx;
 
   assign copy_last = copy_active_q && (copy_beat_q == copy_beats_m1_q);
-  assign can_take = (!aw_valid_q || aw_ready_i) && !buf_busy_q[next_buf_q]
-      && (!copy_active_q || copy_last);
+  assign can_take  = (!aw_valid_q || aw_ready_i) && (!copy_active_q || copy_last);
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       logic ready;
-      ready = offer_valid_i[c] && seen_q[c] && !hold_q[c] && can_take;
+      ready = offer_valid_i[c] && seen[c] && !hold[c] && can_take
+          && (stage_free_q > StageCntW'(offer_i[c].beats_m1));
       arb_req[c] = ready && fit[c];
       arb_wait[c] = ready && !fit[c];
       arb_cost[c] = 3'(offer_i[c].beats_m1) + 3'd1;
@@ -173,7 +211,6 @@ module sph_lsq_wrport
   assign take_ctx = ctx_t'(arb_idx);
   assign take_trk = free_q[free_rd_q];
   assign take_offer = offer_i[take_ctx];
-  assign grant_o = arb_grant;
 
   // Address channel
   assign aw_valid_o = aw_valid_q;
@@ -183,7 +220,8 @@ module sph_lsq_wrport
     if (!rst_ni) begin
       aw_valid_q <= 1'b0;
       aw_q <= '0;
-      aw_buf_q <= 1'b0;
+      aw_slot_q <= '0;
+      aw_beats_m1_q <= '0;
     end else begin
       if (aw_valid_q && aw_ready_i) aw_valid_q <= 1'b0;
       if (take) begin
@@ -196,50 +234,34 @@ module sph_lsq_wrport
         aw_q.burst <= AxiBurstIncr;
         aw_q.cache <= 4'b0011;
         aw_q.prot <= 3'b010;
-        aw_buf_q <= next_buf_q;
+        aw_slot_q <= stage_tail_q;
+        aw_beats_m1_q <= take_offer.beats_m1;
       end
     end
   end
 
-  // Data channel reads the staging array one beat ahead
-  // The array gives its data for one cycle only, so a beat that W holds back is read again.
-  // A beat may be read once the copy has written it, before the whole burst is in, and the
-  // other buffer's first beat is read with the last beat of this one, so that W has no gap.
-  logic w_next;
-  logic w_switch;
-  logic w_hold;
-  logic w_last;
+  // Data channel reads the staging ring one beat ahead
+  // The RAM gives its data for one cycle only, so a beat that W holds back is read again. A
+  // beat may be read once it has been copied and its burst's AW has gone out.
   logic w_fire;
+  logic w_hold;
+  logic w_read;
+  stage_idx_t w_cand;
   logic rd_en;
-  logic [1:0] rd_beat;
-  logic [2:0] rd_addr;
-  logic [1:0][BurstLines-1:0] beat_in;
+  stage_idx_t rd_addr;
 
-  // Mark the beats that the copy has written
-  always_comb begin
-    for (int i = 0; i < 2; i++) begin
-      for (int k = 0; k < BurstLines; k++) begin
-        beat_in[i][k] = buf_full_q[i]
-            || (copy_active_q && (copy_buf_q == 1'(i)) && (copy_beat_q > 2'(k)));
-      end
-    end
-  end
-
-  assign w_last = (w_beat_q == buf_beats_m1_q[w_ptr_q]);
   assign w_valid_o = w_data_q;
   assign w_fire = w_valid_o && w_ready_i;
-  assign rd_beat = (w_data_q && !w_hold) ? w_beat_q + 1'b1 : w_beat_q;
-  assign w_next = buf_aw_q[w_ptr_q] && beat_in[w_ptr_q][rd_beat]
-      && (!w_data_q || (w_fire && !w_last));
-  assign w_switch = w_fire && w_last && buf_aw_q[!w_ptr_q] && beat_in[!w_ptr_q][0];
   assign w_hold = w_valid_o && !w_ready_i;
-  assign rd_en = w_next || w_switch || w_hold;
-  assign rd_addr = w_switch ? {!w_ptr_q, 2'd0} : {w_ptr_q, rd_beat};
+  assign w_cand = w_fire ? w_head_q + 1'b1 : w_head_q;
+  assign w_read = (!w_data_q || w_fire) && beat_written_q[w_cand] && beat_aw_q[w_cand];
+  assign rd_en = w_read || w_hold;
+  assign rd_addr = w_hold ? w_head_q : w_cand;
 
   always_comb begin
     w_o.data = ram_rdata[AxiDataW-1:0];
     w_o.strb = ram_rdata[AxiDataW+:AxiStrbW];
-    w_o.last = w_last;
+    w_o.last = beat_last_q[w_head_q];
   end
 
   // Hold the granted burst, so that its drain can offer the next one at once
@@ -253,7 +275,7 @@ module sph_lsq_wrport
   assign copy_line = copy_lines_q[copy_beat_q];
 
   sph_ram_1r1w #(
-      .Depth(2 * BurstLines),
+      .Depth(StageBeats),
       .Width(StageW)
   ) u_stage_ram (
       .clk_i    (clk_i),
@@ -261,58 +283,58 @@ module sph_lsq_wrport
       .rd_addr_i(rd_addr),
       .rd_data_o(ram_rdata),
       .wr_en_i  (copy_active_q),
-      .wr_addr_i({copy_buf_q, copy_beat_q}),
+      .wr_addr_i(copy_slot_q + stage_idx_t'(copy_beat_q)),
       .wr_data_i({copy_line.strb, copy_line.data})
   );
 
-  // Copy the granted burst into its staging buffer
+  // Copy the granted burst into the ring, one beat a cycle
   assign taken_o = arb_grant;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      buf_busy_q <= '0;
-      buf_full_q <= '0;
-      buf_aw_q <= '0;
-      buf_beats_m1_q <= '0;
-      next_buf_q <= 1'b0;
+      stage_free_q <= StageCntW'(StageBeats);
+      stage_tail_q <= '0;
+      beat_written_q <= '0;
+      beat_aw_q <= '0;
+      beat_last_q <= '0;
       copy_active_q <= 1'b0;
       copy_beat_q <= '0;
       copy_beats_m1_q <= '0;
-      copy_buf_q <= 1'b0;
-      w_ptr_q <= 1'b0;
-      w_beat_q <= '0;
+      copy_slot_q <= '0;
+      w_head_q <= '0;
       w_data_q <= 1'b0;
     end else begin
+      logic [StageCntW-1:0] free;
+      free = stage_free_q;
       if (copy_active_q) begin
+        beat_written_q[copy_slot_q+stage_idx_t'(copy_beat_q)] <= 1'b1;
         copy_beat_q <= copy_beat_q + 1'b1;
-        if (copy_last) begin
-          buf_full_q[copy_buf_q] <= 1'b1;
-          copy_active_q <= 1'b0;
-        end
+        if (copy_last) copy_active_q <= 1'b0;
       end
       if (take) begin
-        buf_busy_q[next_buf_q] <= 1'b1;
-        buf_beats_m1_q[next_buf_q] <= take_offer.beats_m1;
-        next_buf_q <= !next_buf_q;
+        free = free - StageCntW'(take_offer.beats_m1) - 1'b1;
+        stage_tail_q <= stage_tail_q + stage_idx_t'(take_offer.beats_m1) + 1'b1;
+        beat_last_q[stage_tail_q+stage_idx_t'(take_offer.beats_m1)] <= 1'b1;
         copy_active_q <= 1'b1;
         copy_beat_q <= '0;
         copy_beats_m1_q <= take_offer.beats_m1;
-        copy_buf_q <= next_buf_q;
+        copy_slot_q <= stage_tail_q;
       end
-      if (aw_valid_q && aw_ready_i) buf_aw_q[aw_buf_q] <= 1'b1;
-      if (w_next || w_switch) w_data_q <= 1'b1;
-      else if (w_fire) w_data_q <= 1'b0;
-      if (w_fire) begin
-        if (w_last) begin
-          w_beat_q <= '0;
-          buf_busy_q[w_ptr_q] <= 1'b0;
-          buf_full_q[w_ptr_q] <= 1'b0;
-          buf_aw_q[w_ptr_q] <= 1'b0;
-          w_ptr_q <= !w_ptr_q;
-        end else begin
-          w_beat_q <= w_beat_q + 1'b1;
+      if (aw_valid_q && aw_ready_i) begin
+        for (int k = 0; k < BurstLines; k++) begin
+          if (k <= int'(aw_beats_m1_q)) beat_aw_q[aw_slot_q+stage_idx_t'(k)] <= 1'b1;
         end
       end
+      if (w_read) w_data_q <= 1'b1;
+      else if (w_fire) w_data_q <= 1'b0;
+      if (w_fire) begin
+        free = free + 1'b1;
+        w_head_q <= w_head_q + 1'b1;
+        beat_written_q[w_head_q] <= 1'b0;
+        beat_aw_q[w_head_q] <= 1'b0;
+        beat_last_q[w_head_q] <= 1'b0;
+      end
+      stage_free_q <= free;
     end
   end
 
@@ -332,8 +354,12 @@ module sph_lsq_wrport
   // Holds and tracker state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_q <= '0;
-      seen_q <= '0;
+      hold_head_q <= '0;
+      hold_next_q <= '0;
+      hold_self_q <= '0;
+      seen_head_q <= '0;
+      seen_next_q <= '0;
+      granted_q   <= '0;
       for (int t = 0; t < T; t++) free_q[t] <= wr_trk_t'(t);
       free_rd_q <= '0;
       free_wr_q <= '0;
@@ -346,8 +372,19 @@ module sph_lsq_wrport
       trk_words_q <= '0;
     end else begin
       logic [WrTrkCntW-1:0] count;
-      hold_q <= hold_now;
-      seen_q <= offer_valid_i & ~arb_grant;
+      hold_head_q <= hold_head_now;
+      hold_next_q <= hold_next_now;
+      seen_head_q <= offer_valid_i & ~arb_grant;
+      seen_next_q <= next_valid_i;
+      granted_q   <= arb_grant;
+      for (int c = 0; c < NumCtx; c++) begin
+        hold_self_q[c] <= overlap(
+            offer_i[c].addr[AddrW-1:ChunkLog],
+            offer_i[c].words,
+            next_offer_i[c].addr[AddrW-1:ChunkLog],
+            next_offer_i[c].words
+        );
+      end
       count = free_count_q;
       if (take) begin
         free_rd_q <= free_rd_q + 1'b1;

@@ -47,9 +47,14 @@ rtl/sph_lsq_rdmask.sv
 rtl/sph_lsq_rdport.sv
 rtl/sph_lsq_xbar.sv
 rtl/sph_lsq_stchk.sv
+rtl/sph_lsq_sdb_ram.sv
 rtl/sph_lsq_sdb.sv
+rtl/sph_lsq_drain_grp.sv
+rtl/sph_lsq_drain_post.sv
 rtl/sph_lsq_drain.sv
 rtl/sph_lsq_wrport.sv
+rtl/sph_lsq_intake.sv
+rtl/sph_lsq_report.sv
 rtl/sph_lsq.sv
 rtl/sph_ctu_rob.sv
 rtl/sph_ctu.sv

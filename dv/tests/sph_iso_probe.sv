@@ -189,7 +189,7 @@ bind sph_lsq_sdb sph_iso_store_probe u_iso_store_probe (
 bind sph_lsq_drain sph_iso_drain_probe u_iso_drain_probe (
     .clk_i  (clk_i),
     .ctx_i  (ctx_i),
-    .state_i(state_q)
+    .state_i(5'(state_q))
 );
 
 module sph_iso_tracker_probe

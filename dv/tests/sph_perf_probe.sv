@@ -236,26 +236,20 @@ module sph_perf_drain_probe
 
   string names[] = '{
       "idle",
-      "setup",
+      "empty",
       "unit read",
       "unit last",
       "strided init",
+      "strided base",
       "strided step",
-      "group read",
-      "group last",
-      "group address",
-      "group check",
-      "group send",
-      "group wait",
-      "line",
-      "finish"
+      "groups"
   };
 
   always @(posedge clk_i) begin
     if (ctx_i == '0) begin
       if (state_i < names.size()) sph_perf_pkg::add({"store drain: ", names[state_i]});
       if (rd_req_i && !rd_gnt_i) sph_perf_pkg::add("store drain: buffer read refused");
-      if (asm_wait_i) sph_perf_pkg::add("store drain: burst waits for its port buffer");
+      if (asm_wait_i) sph_perf_pkg::add("store drain: burst waits for its offer queue");
     end
   end
 
@@ -330,7 +324,7 @@ bind sph_lsq_wrport sph_perf_wrport_probe u_perf_wrport_probe (
     .held_i    (held_q[0]),
     .offer_i   (offer_valid_i[0]),
     .grant_i   (arb_grant[0]),
-    .hold_i    (hold_q[0]),
+    .hold_i    (hold[0]),
     .can_take_i(can_take),
     .aw_fire_i (aw_valid_o && aw_ready_i),
     .w_fire_i  (w_valid_o && w_ready_i),

@@ -10,7 +10,6 @@ module sph_lsq_wrport_check
 
     input logic      [NumCtx-1:0] offer_valid_i,
     input st_offer_t [NumCtx-1:0] offer_i,
-    input logic      [NumCtx-1:0] grant_o,
     input logic      [NumCtx-1:0] taken_o,
 
     input logic    aw_valid_o,
@@ -19,18 +18,18 @@ module sph_lsq_wrport_check
     input logic    b_valid_i,
     input axi_b_t  b_i,
 
-    input logic                                        take,
-    input wr_trk_t                                     take_trk,
-    input logic                                        copy_active_q,
-    input logic                                        copy_last,
-    input logic         [          1:0]                buf_aw_q,
-    input logic                                        w_ptr_q,
-    input logic         [ NumWrTrk-1:0]                trk_valid_q,
-    input ctx_t         [ NumWrTrk-1:0]                trk_ctx_q,
-    input addr_t        [ NumWrTrk-1:0]                trk_addr_q,
-    input chunk_words_t [ NumWrTrk-1:0]                trk_words_q,
-    input logic         [WrTrkCntW-1:0]                free_count_q,
-    input logic         [   NumCtx-1:0][WrTrkCntW-1:0] held_q
+    input logic                                                   take,
+    input wr_trk_t                                                take_trk,
+    input logic                                                   copy_active_q,
+    input logic                                                   copy_last,
+    input logic         [        2*BurstLines-1:0]                beat_aw_q,
+    input logic         [$clog2(2*BurstLines)-1:0]                w_head_q,
+    input logic         [            NumWrTrk-1:0]                trk_valid_q,
+    input ctx_t         [            NumWrTrk-1:0]                trk_ctx_q,
+    input addr_t        [            NumWrTrk-1:0]                trk_addr_q,
+    input chunk_words_t [            NumWrTrk-1:0]                trk_words_q,
+    input logic         [           WrTrkCntW-1:0]                free_count_q,
+    input logic         [              NumCtx-1:0][WrTrkCntW-1:0] held_q
 );
 
   localparam int ChunkLog = $clog2(InterleaveBytes);
@@ -65,9 +64,9 @@ module sph_lsq_wrport_check
 
   // Grant only an offered burst, one at a time
   a_grant_offered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (grant_o & ~offer_valid_i) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (taken_o & ~offer_valid_i) == '0);
   a_grant_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(taken_o));
 
   // Take a free tracker for every burst
   a_take_free :
@@ -89,9 +88,7 @@ module sph_lsq_wrport_check
 
   // Send W only after its AW, and take a burst only once the last copy is on its final beat
   a_w_after_aw :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) w_valid_o |-> buf_aw_q[w_ptr_q]);
-  a_taken_grant :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) taken_o == grant_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_valid_o |-> beat_aw_q[w_head_q]);
   a_take_copy_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> !copy_active_q || copy_last);
 
@@ -99,7 +96,7 @@ module sph_lsq_wrport_check
   for (genvar c = 0; c < NumCtx; c++) begin : gen_ctx
     a_offer_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        offer_valid_i[c] && !grant_o[c] |=> offer_valid_i[c] && $stable(
+        offer_valid_i[c] && !taken_o[c] |=> offer_valid_i[c] && $stable(
         offer_i[c]
     ));
   end
@@ -127,7 +124,6 @@ bind sph_lsq_wrport sph_lsq_wrport_check u_wrport_check (
     .rst_ni       (rst_ni),
     .offer_valid_i(offer_valid_i),
     .offer_i      (offer_i),
-    .grant_o      (grant_o),
     .taken_o      (taken_o),
     .aw_valid_o   (aw_valid_o),
     .aw_o         (aw_o),
@@ -138,8 +134,8 @@ bind sph_lsq_wrport sph_lsq_wrport_check u_wrport_check (
     .take_trk     (take_trk),
     .copy_active_q(copy_active_q),
     .copy_last    (copy_last),
-    .buf_aw_q     (buf_aw_q),
-    .w_ptr_q      (w_ptr_q),
+    .beat_aw_q    (beat_aw_q),
+    .w_head_q     (w_head_q),
     .trk_valid_q  (trk_valid_q),
     .trk_ctx_q    (trk_ctx_q),
     .trk_addr_q   (trk_addr_q),

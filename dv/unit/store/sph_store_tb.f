@@ -7,7 +7,10 @@ rtl/models/fakeregfile_128x64.sv
 rtl/sph_isc_layer.sv
 rtl/sph_isc.sv
 rtl/sph_lsq_stchk.sv
+rtl/sph_lsq_sdb_ram.sv
 rtl/sph_lsq_sdb.sv
+rtl/sph_lsq_drain_grp.sv
+rtl/sph_lsq_drain_post.sv
 rtl/sph_lsq_drain.sv
 rtl/sph_lsq_wrport.sv
 rtl/check/sph_lsq_wrport_check.sv

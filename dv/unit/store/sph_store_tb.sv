@@ -52,12 +52,16 @@ module sph_store_tb;
   logic [NumCtx-1:0] take;
   logic [NumCtx-1:0] free;
   sdb_idx_t [NumCtx-1:0] free_slot;
-  moq_idx_t free_moq;
+  logic uop_done;
+  moq_idx_t uop_done_moq;
   logic [NumCtx-1:0] rd_req;
   sdb_idx_t [NumCtx-1:0] rd_slot;
   row_t [NumCtx-1:0] rd_row;
+  sdb_idx_t [NumCtx-1:0] rd_idx_slot;
+  row_t [NumCtx-1:0] rd_idx_row;
   logic [NumCtx-1:0] rd_gnt;
-  lg_row_data_t [NumLg-1:0] rd_data;
+  sdb_span_t rd_data;
+  sdb_span_t rd_idx_data;
   moq_idx_t drain_moq;
   st_desc_t desc;
   logic grp_valid;
@@ -68,12 +72,12 @@ module sph_store_tb;
   logic [NumPorts-1:0] offer_valid;
   st_offer_t [NumPorts-1:0] offer;
   st_lines_t [NumPorts-1:0] lines;
-  logic [NumPorts-1:0][NumCtx-1:0] grant;
+  logic [NumPorts-1:0] next_valid;
+  st_offer_t [NumPorts-1:0] next_offer;
   logic [NumPorts-1:0][NumCtx-1:0] taken;
-  logic [NumPorts-1:0] drain_grant;
   logic [NumPorts-1:0] drain_taken;
-  logic post;
-  moq_idx_t post_moq;
+  logic [NumPorts-1:0] post;
+  moq_idx_t [NumPorts-1:0] post_moq;
   logic [NumPorts-1:0] aw_valid;
   axi_aw_t [NumPorts-1:0] aw;
   logic [NumPorts-1:0] aw_ready;
@@ -99,75 +103,82 @@ module sph_store_tb;
   // Count micro-ops per order queue index until they drain
   always @(posedge clk) begin
     if (disp_valid) moq_busy[disp_uop.moq]++;
-    if (free[0]) moq_busy[free_moq]--;
+    if (uop_done) moq_busy[uop_done_moq]--;
   end
 
   // Design under test: context 0 of the store path
   sph_lsq_sdb u_sdb (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .cfg_i       (cfg),
-      .flush_i     (flush),
-      .epoch_i     (epoch),
-      .commit_i    (commit),
-      .desc_i      (mem_descs),
-      .disp_valid_i(disp_valid),
-      .disp_uop_i  (disp_uop),
-      .credit_o    (credit),
-      .shared_o    (sdb_shared),
-      .wait_o      (sdb_wait),
-      .xfer_i      (xfer),
-      .mask_i      (mask),
-      .look_moq_i  (look_moq),
-      .look_uop_i  (look_uop),
-      .look_ready_o(look_ready),
-      .fault_o     (win_fault),
-      .fault_moq_o (win_fault_moq),
-      .fault_elem_o(win_fault_elem),
-      .fault_mis_o (win_fault_mis),
-      .head_valid_o(head_valid),
-      .head_o      (head),
-      .take_i      (take),
-      .free_i      (free),
-      .free_slot_i (free_slot),
-      .rd_req_i    (rd_req),
-      .rd_slot_i   (rd_slot),
-      .rd_row_i    (rd_row),
-      .rd_gnt_o    (rd_gnt),
-      .rd_data_o   (rd_data)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .cfg_i        (cfg),
+      .flush_i      (flush),
+      .epoch_i      (epoch),
+      .commit_i     (commit),
+      .desc_i       (mem_descs),
+      .disp_valid_i (disp_valid),
+      .disp_uop_i   (disp_uop),
+      .credit_o     (credit),
+      .shared_o     (sdb_shared),
+      .wait_o       (sdb_wait),
+      .xfer_i       (xfer),
+      .mask_i       (mask),
+      .look_moq_i   (look_moq),
+      .look_uop_i   (look_uop),
+      .look_ready_o (look_ready),
+      .fault_o      (win_fault),
+      .fault_moq_o  (win_fault_moq),
+      .fault_elem_o (win_fault_elem),
+      .fault_mis_o  (win_fault_mis),
+      .head_valid_o (head_valid),
+      .head_o       (head),
+      .take_i       (take),
+      .free_i       (free),
+      .free_slot_i  (free_slot),
+      .rd_req_i     (rd_req),
+      .rd_slot_i    (rd_slot),
+      .rd_row_i     (rd_row),
+      .rd_idx_slot_i(rd_idx_slot),
+      .rd_idx_row_i (rd_idx_row),
+      .rd_gnt_o     (rd_gnt),
+      .rd_data_o    (rd_data),
+      .rd_idx_data_o(rd_idx_data)
   );
 
   sph_lsq_drain u_drain (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .ctx_i        ('0),
-      .epoch_i      (epoch[0]),
-      .flush_i      (1'b0),
-      .slot_valid_i (head_valid[0]),
-      .slot_i       (head[0]),
-      .slot_take_o  (take[0]),
-      .look_moq_o   (drain_moq),
-      .desc_i       (desc),
-      .rd_req_o     (rd_req[0]),
-      .rd_slot_o    (rd_slot[0]),
-      .rd_row_o     (rd_row[0]),
-      .rd_gnt_i     (rd_gnt[0]),
-      .rd_data_i    (rd_data),
-      .free_o       (free[0]),
-      .free_slot_o  (free_slot[0]),
-      .free_moq_o   (free_moq),
-      .grp_valid_o  (grp_valid),
-      .grp_o        (grp),
-      .grp_ready_i  (grp_ready),
-      .srt_valid_i  (srt_valid),
-      .srt_i        (srt),
-      .offer_valid_o(offer_valid),
-      .offer_o      (offer),
-      .lines_o      (lines),
-      .grant_i      (drain_grant),
-      .taken_i      (drain_taken),
-      .post_o       (post),
-      .post_moq_o   (post_moq)
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .ctx_i         ('0),
+      .epoch_i       (epoch[0]),
+      .slot_valid_i  (head_valid[0]),
+      .slot_i        (head[0]),
+      .slot_take_o   (take[0]),
+      .look_moq_o    (drain_moq),
+      .desc_i        (desc),
+      .rd_req_o      (rd_req[0]),
+      .rd_slot_o     (rd_slot[0]),
+      .rd_row_o      (rd_row[0]),
+      .rd_idx_slot_o (rd_idx_slot[0]),
+      .rd_idx_row_o  (rd_idx_row[0]),
+      .rd_gnt_i      (rd_gnt[0]),
+      .rd_data_i     (rd_data),
+      .rd_idx_data_i (rd_idx_data),
+      .free_o        (free[0]),
+      .free_slot_o   (free_slot[0]),
+      .uop_done_o    (uop_done),
+      .uop_done_moq_o(uop_done_moq),
+      .grp_valid_o   (grp_valid),
+      .grp_o         (grp),
+      .grp_ready_i   (grp_ready),
+      .srt_valid_i   (srt_valid),
+      .srt_i         (srt),
+      .offer_valid_o (offer_valid),
+      .offer_o       (offer),
+      .lines_o       (lines),
+      .next_valid_o  (next_valid),
+      .next_offer_o  (next_offer),
+      .taken_i       (drain_taken),
+      .post_o        (post),
+      .post_moq_o    (post_moq)
   );
 
   sph_isc u_isc (
@@ -187,6 +198,8 @@ module sph_store_tb;
     logic [NumCtx-1:0] port_offer;
     st_offer_t [NumCtx-1:0] port_offers;
     st_lines_t [NumCtx-1:0] port_lines;
+    logic [NumCtx-1:0] port_next;
+    st_offer_t [NumCtx-1:0] port_next_offers;
     always_comb begin
       port_offer = '0;
       port_offer[0] = offer_valid[p];
@@ -194,9 +207,12 @@ module sph_store_tb;
       port_offers[0] = offer[p];
       port_lines = '0;
       port_lines[0] = lines[p];
+      port_next = '0;
+      port_next[0] = next_valid[p];
+      port_next_offers = '0;
+      port_next_offers[0] = next_offer[p];
     end
 
-    assign drain_grant[p] = grant[p][0];
     assign drain_taken[p] = taken[p][0];
 
     sph_lsq_wrport u_wrport (
@@ -206,7 +222,8 @@ module sph_store_tb;
         .offer_valid_i(port_offer),
         .offer_i      (port_offers),
         .lines_i      (port_lines),
-        .grant_o      (grant[p]),
+        .next_valid_i (port_next),
+        .next_offer_i (port_next_offers),
         .taken_o      (taken[p]),
         .aw_valid_o   (aw_valid[p]),
         .aw_o         (aw[p]),
@@ -228,6 +245,8 @@ module sph_store_tb;
   assign free[NumCtx-1:1] = '0;
   assign rd_slot[NumCtx-1:1] = '0;
   assign rd_row[NumCtx-1:1] = '0;
+  assign rd_idx_slot[NumCtx-1:1] = '0;
+  assign rd_idx_row[NumCtx-1:1] = '0;
   assign free_slot[NumCtx-1:1] = '0;
 
   always #1 clk = !clk;
@@ -462,6 +481,7 @@ module sph_store_tb;
     descs[moq].elem_lo = vl_t'(st.vstart);
     descs[moq].lo_byte = '0;
     descs[moq].elem_hi = vl_t'(st.vl);
+    descs[moq].hi_byte = '0;
     mem_descs[0][moq] = '0;
     mem_descs[0][moq].store = 1'b1;
     mem_descs[0][moq].mode = st.mode;
