@@ -11,6 +11,7 @@ dv/tests/sph_tests_gather_pkg.sv
 dv/tests/sph_tests_scatter_pkg.sv
 dv/tests/sph_tests_lanes_pkg.sv
 dv/tests/sph_lane_rate_probe.sv
+dv/tests/sph_drain_rate_probe.sv
 dv/tests/sph_perf_probe.sv
 dv/tests/sph_tests_dispatch_pkg.sv
 dv/tests/sph_tests_prog_pkg.sv

@@ -7,6 +7,17 @@ package sph_tests_scatter_pkg;
 
   typedef sph_ref_progs rvv;
 
+  // Store groups taken by the sorter, from the intake probe
+  longint unsigned intake_cycle[$];
+  int intake_ctx[$];
+  int intake_tag[$];
+
+  function automatic void note_intake(int ctx, int tag);
+    intake_cycle.push_back(sph_tb_log::cycle);
+    intake_ctx.push_back(ctx);
+    intake_tag.push_back(tag);
+  endfunction
+
   // Write bursts as the AXI write channel shows them
   class sph_scatter_base extends sph_tb_test;
     int aw_open[NumPorts];
@@ -410,11 +421,189 @@ package sph_tests_scatter_pkg;
     endtask
   endclass
 
+  // Drain rates: sorter intake and W channel busy cycles while one store drains
+  // The stores wait behind a load whose line is held, so their data, indices and window
+  // checks are all in before the first commit, and the drain alone sets the rate.
+  class sph_test_drain_rate extends sph_scatter_base;
+    typedef enum {
+      RateIntake,
+      RateLines,
+      RateStrided
+    } rate_e;
+
+    rate_e kind = RateIntake;
+    real target = 0.9;
+    longint unsigned gate_line;
+    int hold_cycles = 1500;
+    longint unsigned w_first[NumPorts];
+    longint unsigned w_last[NumPorts];
+    longint unsigned w_beats[NumPorts];
+    longint unsigned released_at = 0;
+
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+      foreach (w_beats[p]) begin
+        w_first[p] = 0;
+        w_last[p]  = 0;
+        w_beats[p] = 0;
+      end
+    endfunction
+
+    // Offsets of one store, in bytes from its output
+    function void make_offsets(int count, output longint unsigned offsets[$]);
+      offsets.delete();
+      if (kind == RateIntake) begin
+        // Each group of 16 falls in one line of each port, in random order
+        for (int g = 0; g < count / 16; g++) begin
+          longint unsigned group[$];
+          for (int k = 0; k < 16; k++) begin
+            group.push_back(
+                longint'(g) * 2 * InterleaveBytes + (k / 8) * InterleaveBytes + (k % 8) * 8);
+          end
+          group.shuffle();
+          foreach (group[k]) offsets.push_back(group[k]);
+        end
+      end else begin
+        // Every element in a line of its own, lines in random order
+        for (int i = 0; i < count; i++) offsets.push_back(longint'(i) * LineBytes);
+        offsets.shuffle();
+      end
+    endfunction
+
+    virtual function void build();
+      longint unsigned base = ctx_base(0);
+      longint unsigned out = base + 64'h20000;
+      longint unsigned count = vlmax(64, 8);
+      longint unsigned offsets[$];
+      extended();
+      use_ctx(0, base, base + WinSize);
+      foreach (ports[p]) begin
+        ports[p].ready_pct = 100;
+        ports[p].valid_pct = 100;
+      end
+      set_latency(40, 40);
+
+      // Answer writes after 20 cycles, so that a context's write trackers cover one burst a cycle
+      foreach (ports[p]) begin
+        ports[p].b_lat_min = 20;
+        ports[p].b_lat_max = 20;
+      end
+      preload_fp(base, 64, count);
+      gate_line = base + 64'h8000;
+      preload_fp(gate_line, 64, 8);
+
+      add(0, rvv::vsetvli(5, 10, 64, 8), count);
+      add(0, rvv::vle(64, 8, 11), base);
+      if (kind != RateStrided) begin
+        make_offsets(int'(count), offsets);
+        load_index(0, 64, 8, 64, 16, base + 64'h10000, offsets);
+        add(0, rvv::vsetvli(5, 10, 64, 8), count);
+      end
+      add(0, rvv::vsetvli(5, 10, 64, 1), 8);
+      add(0, rvv::vle(64, 24, 11), gate_line);
+      add(0, rvv::vsetvli(5, 10, 64, 8), count);
+      case (kind)
+        RateIntake: begin
+          add(0, rvv::vsuxei(64, 8, 12, 16), out);
+          add(0, rvv::vsoxei(64, 8, 12, 16), out + 64'h10000);
+        end
+        RateLines: add(0, rvv::vsuxei(64, 8, 12, 16), out);
+        default:   add(0, rvv::vsse(64, 8, 12, 13), out, LineBytes);
+      endcase
+      add(0, rvv::fence());
+    endfunction
+
+    // Count W beats per port
+    task watch_w();
+      forever begin
+        @(negedge vif.clk);
+        if (vif.rst_n !== 1'b1 || released_at == 0) continue;
+        for (int p = 0; p < NumPorts; p++) begin
+          if (vif.vpu_mem_w_valid[p] === 1'b1 && vif.mem_vpu_w_ready[p] === 1'b1) begin
+            if (w_beats[p] == 0) w_first[p] = sph_tb_log::cycle;
+            w_last[p] = sph_tb_log::cycle;
+            w_beats[p]++;
+          end
+        end
+      end
+    endtask
+
+    virtual task body();
+      ports[port_of(gate_line)].hold_line(gate_line, 1'b0);
+      intake_cycle.delete();
+      intake_ctx.delete();
+      intake_tag.delete();
+      start_monitor();
+      fork
+        watch_w();
+        begin
+          wait_cycles(hold_cycles);
+          released_at = sph_tb_log::cycle;
+          sph_tb_log::info($sformatf("gate load released at cycle %0d", released_at));
+          ports[port_of(gate_line)].release_line(gate_line, 1'b0);
+        end
+      join_none
+      start_cores();
+      wait_cores();
+    endtask
+
+    // Busy share of the cycles from the first to the last event
+    function real share(longint unsigned events, longint unsigned first, longint unsigned last);
+      if (events == 0) return 0.0;
+      return real'(events) / real'(last - first + 1);
+    endfunction
+
+    function void check_share(string what, real busy);
+      sph_tb_log::info($sformatf(
+                       "drain rate: %s busy in %0.1f%% of the drain's cycles", what, 100.0 * busy));
+      if (busy < target)
+        sph_tb_log::fail($sformatf(
+                         "%s busy in %0.1f%% of the drain's cycles, below %0.0f%%",
+                         what,
+                         100.0 * busy,
+                         100.0 * target
+                         ));
+    endfunction
+
+    virtual task final_checks();
+      if (kind == RateIntake) begin
+        int tags[$];
+        foreach (intake_tag[i]) if (!(intake_tag[i] inside {tags})) tags.push_back(intake_tag[i]);
+        if (tags.size() != 2)
+          sph_tb_log::fail($sformatf("%0d stores seen at the sorter intake, 2 expected", tags.size()
+                           ));
+        foreach (tags[t]) begin
+          longint unsigned first = 0;
+          longint unsigned last = 0;
+          longint unsigned groups = 0;
+          foreach (intake_tag[i]) begin
+            if (intake_tag[i] != tags[t]) continue;
+            if (groups == 0) first = intake_cycle[i];
+            last = intake_cycle[i];
+            groups++;
+          end
+          sph_tb_log::info($sformatf(
+                           "store %0d: %0d groups from cycle %0d to %0d", t, groups, first, last));
+          check_share($sformatf("sorter intake, store %0d", t), share(groups, first, last));
+        end
+      end else begin
+        for (int p = 0; p < NumPorts; p++) begin
+          sph_tb_log::info(
+              $sformatf(
+              "port %0d: %0d W beats from cycle %0d to %0d", p, w_beats[p], w_first[p], w_last[p]));
+          check_share($sformatf("W channel of port %0d", p), share(w_beats[p], w_first[p], w_last[p]
+                      ));
+        end
+      end
+    endtask
+  endclass
+
   // Test names
   function automatic sph_tb_test sph_tests_create(string name, virtual sph_tb_if vif);
     sph_test_drain_independent drain_independent;
     sph_test_scatter_chunk_overlap chunk_overlap;
     sph_test_scatter_forms forms;
+    sph_test_drain_rate rate;
     case (name)
       "drain_independent": begin
         drain_independent = new(name, vif);
@@ -430,6 +619,12 @@ package sph_tests_scatter_pkg;
         forms.run_masked = (name == "scatter_masked");
         forms.run_indexed = (name == "scatter_indexed");
         return forms;
+      end
+      "scatter_rate", "scatter_lines_rate", "strided_store_rate": begin
+        rate = new(name, vif);
+        if (name == "scatter_lines_rate") rate.kind = sph_test_drain_rate::RateLines;
+        if (name == "strided_store_rate") rate.kind = sph_test_drain_rate::RateStrided;
+        return rate;
       end
       default: return null;
     endcase
