@@ -587,10 +587,10 @@ index span together.
 
 Behind the sorter every context has a store group buffer of
 ``StGroupDepth`` (16) groups, and the drain keeps each group's data in a
-data buffer of the same depth until the group's lines have left. A drain
-reads a group only while fewer than 16 of its groups have been read and
-not yet posted, so every group that enters the sorter has its place behind
-it, and the sorter never waits for a drain. The sorter keeps store groups
+data buffer of the same depth until the line poster takes the group. A
+drain reads a group only while fewer than 16 of its groups have been read
+and not yet taken by the poster, so every group that enters the sorter has
+its place behind it, and the sorter never waits for a drain. The sorter keeps store groups
 through a flush of their context, because they belong to committed stores.
 
 .. list-table:: Drain stages of one group
@@ -608,11 +608,11 @@ through a flush of their context, because they belong to committed stores.
    * - 3 or later
      - Sorter intake, when the context wins it (see the sorter in the
        microarchitecture guide)
-   * - intake + 12
+   * - intake + 13
      - Sorted group written to the store group buffer
 
-The line poster of a context works on the oldest sorted group and the one
-after it. In each cycle it sends at most one line to each port's offer
+The line poster of a context holds up to three sorted groups and works on
+the oldest two. In each cycle it sends at most one line to each port's offer
 queue: for each port, the lowest line of that port not yet sent, from the
 oldest group that still has one. A line is one single-beat burst built from
 the line's members, so duplicate addresses keep the highest element. A
@@ -621,9 +621,9 @@ falls in one or two lines of different ports therefore leaves in one cycle,
 and a group of distinct lines keeps both ports busy, because a port that has
 sent its lines of the oldest group goes on with the next group.
 
-Each drain has an offer queue of two bursts per port. The port sees both
-entries, so it grants a drain's bursts on consecutive cycles, in queue
-order. Within a context the drain's writes reach each port in program
+Each drain has an offer queue of three bursts per port. The port sees the
+first two entries, so it grants a drain's bursts on consecutive cycles, in
+queue order. Within a context the drain's writes reach each port in program
 order: the lines of one group in ascending address, groups in element
 order, and micro-ops in commit order. A burst of the line cutter waits
 until every group of older micro-ops of its context has left the sorter and
@@ -718,10 +718,15 @@ stores run with the reference model's ``mem_extended_legal`` switch set.
        32 and 64, with repeated indices.
      - Memory matches the reference.
 
-The drain's rates are measured by ``sph_drain_rate_probe`` in the testbench,
-which counts, from the first granted drain read of a store to its last W
-beat, the cycles in which the sorter takes a group and the cycles in which
-each port's W channel sends a beat.
+The drain's rates are measured in the testbench. ``sph_drain_rate_probe``
+records every store group that the sorter takes, and the test counts them
+from the first to the last group of each store. The W rate counts each
+port's W beats from its first to its last beat. In these tests the stores
+wait behind a load whose line the memory holds for 1,500 cycles, so their
+data, indices and window checks are in before the first one commits and the
+drain alone sets the rate. Reads take 40 cycles and B responses 20, so that
+a context's write trackers (52 a port in the large build, 28 in the small
+build) cover one single-beat burst a cycle.
 
 .. list-table::
    :header-rows: 1

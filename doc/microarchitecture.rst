@@ -861,8 +861,9 @@ address and whose element number is lower has ``dup_drop`` set and is left
 out of ``line_members``. ``min_addr`` and ``max_addr`` are the lowest and
 highest valid addresses. A group never mixes contexts. The sorter's ready
 is low in reset and in the first cycle after it, and high in every later
-cycle in which its output is free. The output leaves 12 cycles after the
-intake (10 sort layers, the merge stage and the output register). A flush
+cycle in which its output is free. The output leaves 13 cycles after the
+intake (the input register, 10 sort layers, the merge stage and the output
+register). A flush
 drops the flushed context's load groups in every stage, but never a store
 group, because a store group belongs to a committed store.
 
