@@ -7,11 +7,11 @@ cd "$(dirname "$0")"
 out=../build/formal
 results=${RESULTS:-../build/results}
 jobs=${JOBS:-$(nproc)}
-scale=${FORMAL_SCALE:-1}
+wall=${FORMAL_WALL:-900}
 mkdir -p "$out" "$results"
 rm -f "$results/formal.txt"
 
-# Proof file, task and time limit in seconds, longest first
+# Proof file, task and CPU time limit in seconds, longest first
 proofs=(
   "sph_ctu_rob.sby - 300"
   "sph_isc.sby order 300"
@@ -64,27 +64,36 @@ for entry in "${sizes[@]}"; do
 done
 
 # Run one proof and print its verdict
+# The limit is on CPU time, so that a proof fails on its own cost and not on the load of a shared
+# host. A wall-clock limit stops a proof that hangs.
 run_one() {
   local file=$1
   local task=$2
-  local limit=$(($3 * scale))
+  local limit=$3
   local name=${file%.sby}
   local start=$SECONDS
   local status
+  local code
+  local cpu
 
   [ "$task" = - ] && task= || name=${name}_$task
   rm -f "$out/$name.result"
 
-  # Stop a proof at its limit, which counts as a failure
-  if timeout "$limit" sby -f -d "$out/$name" "$file" $task > "$out/$name.log" 2>&1; then
-    status=$(awk '{print $1; exit}' "$out/$name/status" 2>/dev/null)
-  elif (($? == 124)); then
+  TIMEFORMAT='%U %S'
+  { time (ulimit -t "$limit" && exec timeout "$wall" sby -f -d "$out/$name" "$file" $task \
+    > "$out/$name.log" 2>&1); } 2> "$out/$name.cpu"
+  code=$?
+  cpu=$(awk '{printf "%d", $1 + $2; exit}' "$out/$name.cpu" 2>/dev/null)
+  status=$(awk '{print $1; exit}' "$out/$name/status" 2>/dev/null)
+  if ((code == 124)); then
     status=TIMEOUT
-  else
-    status=$(awk '{print $1; exit}' "$out/$name/status" 2>/dev/null)
+  elif ((code != 0)) && [ "${status:-}" = PASS ]; then
+    status=ERROR
+  elif [ -n "$cpu" ] && ((cpu >= limit)); then
+    status=CPULIMIT
   fi
-  printf 'formal: %-32s %-8s %4d s (limit %d s)\n' "$name" "${status:-ERROR}" \
-    $((SECONDS - start)) "$limit" | tee "$out/$name.result"
+  printf 'formal: %-32s %-8s %4d s wall %4s s CPU (limit %d s)\n' "$name" "${status:-ERROR}" \
+    $((SECONDS - start)) "${cpu:-?}" "$limit" | tee "$out/$name.result"
 }
 
 echo "formal: ${#proofs[@]} proofs, $jobs at a time, work folders in build/formal"
