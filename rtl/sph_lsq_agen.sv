@@ -228,7 +228,7 @@ module sph_lsq_agen
   // Offer the checked group to the sorter
   always_comb begin
     group_tag_t tag;
-    tag = '{spare: 1'b0, uop: s2_uop_q, moq: idx};
+    tag = '{uop: s2_uop_q, moq: idx};
     grp_o = '0;
     grp_o.ctx = '0;
     grp_o.epoch = desc.epoch;

@@ -104,13 +104,6 @@ module sph_lsq_moq
 );
 
   localparam int N = MoqEntries;
-  localparam int MaskIdxW = $clog2(MaxElemsPerReg);
-
-  typedef enum logic [1:0] {
-    WkIdle,
-    WkUop,
-    WkPost
-  } wk_state_e;
 
   // Entry arrays
   logic [N-1:0] valid_q;
@@ -137,10 +130,6 @@ module sph_lsq_moq
   moq_ptr_t head_q;
   moq_ptr_t tail_q;
   moq_ptr_t commit_q;
-  moq_ptr_t wk_q;
-  uop_idx_t wk_uop_q;
-  row_t wk_row_q;
-  wk_state_e wk_state_q;
 
   // Descriptor pipeline
   logic b_valid_q;
@@ -181,10 +170,6 @@ module sph_lsq_moq
   // Mask loads and stores count bytes, a whole-register store counts words
   function automatic int unit_log(input mem_mode_e mode, input logic eew64);
     return (mode == MemMask) ? 0 : (eew64 ? 3 : 2);
-  endfunction
-
-  function automatic logic word_run(input mem_mode_e mode);
-    return mode == MemWhole;
   endfunction
 
   // Indexed accesses size their data by SEW, every other access by EEW
@@ -353,140 +338,119 @@ module sph_lsq_moq
     end
   end
 
-  // Walker selection
-  moq_idx_t wk_idx;
-  mem_desc_t wk_desc;
-  logic wk_live;
-  logic wk_agen_past;
-  logic wk_uop_ready;
-  logic wk_fault;
-  vl_t wk_fault_elem;
-  cause_t wk_cause;
-  logic wk_emit;
-  logic wk_last_uop;
-  int wk_log;
-  assign wk_idx  = wk_q[MoqW-1:0];
-  assign wk_desc = desc_q[wk_idx];
-  assign wk_log  = epr_log(data64(wk_desc.mode, wk_desc.sew64, wk_desc.eew64));
+  // Walk loads and fences apart from stores
+  // A load is posted while an older store still waits for its data, because the store's data
+  // comes from work that waits for the load.
+  logic load_valid;
+  logic load_post;
+  logic load_done;
+  lsq_done_t load_done_data;
+  row_post_t [NumLg-1:0] load_post_data;
+  logic load_grant;
+  logic store_valid;
+  logic store_post;
+  logic store_done;
+  lsq_done_t store_done_data;
+  row_post_t [NumLg-1:0] store_post_data;
+  logic store_grant;
+  moq_idx_t load_idx;
+  uop_idx_t load_uop;
+  moq_idx_t store_idx;
+  uop_idx_t store_uop;
+  rob_idx_t store_rob;
+  logic store_fof_valid;
+  logic store_fof_trap;
+  vl_t store_fof_vl;
 
-  always_comb begin
-    logic [VlW:0] uop_lo;
-    logic [VlW:0] uop_hi;
-    vl_t fe;
-    uop_lo = (VlW + 1)'(wk_uop_q) << wk_log;
-    uop_hi = ((VlW + 1)'(wk_uop_q) + 1'b1) << wk_log;
-    wk_live = ((VlW + 1)'(wk_desc.vl) > uop_lo) && ((VlW + 1)'(wk_desc.vstart) < uop_hi);
-    wk_last_uop = ({1'b0, wk_uop_q} + 1'b1) >= wk_desc.nregs;
-    wk_agen_past = (ring_dist(ag_ptr_i, head_q) > ring_dist(wk_q, head_q)) ||
-        ((ag_ptr_i == wk_q) && ag_busy_i && (ag_uop_i > wk_uop_q));
-    fe = (bus_fault_q[wk_idx] < wf_q[wk_idx]) ? bus_fault_q[wk_idx] : wf_q[wk_idx];
-    wk_fault_elem = fe;
-    wk_fault = (fe < wk_desc.vl) && ((VlW + 1)'(fe) >= uop_lo) && ((VlW + 1)'(fe) < uop_hi)
-        && !(wk_desc.fof && (fe != '0));
-    if (wk_desc.store) begin
-      wk_cause = wf_mis_q[wk_idx] ? CauseStoreMisaligned : CauseStoreAccess;
-    end else if (bus_fault_q[wk_idx] < wf_q[wk_idx]) begin
-      wk_cause = CauseLoadAccess;
-    end else begin
-      wk_cause = wf_mis_q[wk_idx] ? CauseLoadMisaligned : CauseLoadAccess;
-    end
-    if (wk_desc.store) begin
-      // A strided store has its window checked by address generation
-      wk_uop_ready = sdb_look_ready_i && ((wk_desc.mode != MemStrided) || wk_agen_past);
-    end else begin
-      wk_uop_ready = disp_q[wk_idx][wk_uop_q] && wk_agen_past && wk_mask_ready_i;
-    end
-  end
+  sph_lsq_moq_walk #(
+      .Stores(1'b0)
+  ) u_load_walk (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush_i),
+      .head_i          (head_q),
+      .tail_i          (tail_q),
+      .commit_i        (commit_q),
+      .flush_tail_i    (flush_tail),
+      .valid_i         (valid_q),
+      .ready_i         (ready_q),
+      .desc_i          (desc_q),
+      .wf_i            (wf_q),
+      .wf_mis_i        (wf_mis_q),
+      .bus_fault_i     (bus_fault_q),
+      .disp_i          (disp_q),
+      .rob_i           (rob_q),
+      .cnt_i           (cnt_q),
+      .ag_ptr_i        (ag_ptr_i),
+      .ag_busy_i       (ag_busy_i),
+      .ag_uop_i        (ag_uop_i),
+      .wk_idx_o        (load_idx),
+      .wk_uop_o        (load_uop),
+      .wk_rob_o        (wk_rob_o),
+      .sdb_look_ready_i(1'b0),
+      .wk_mask_ready_i (wk_mask_ready_i),
+      .wk_mask_i       (wk_mask_i),
+      .rpt_valid_o     (load_valid),
+      .rpt_post_o      (load_post),
+      .rpt_done_o      (load_done),
+      .rpt_done_data_o (load_done_data),
+      .rpt_post_data_o (load_post_data),
+      .rpt_grant_i     (load_grant),
+      .fof_valid_o     (fof_valid_o),
+      .fof_trap_o      (fof_trap_o),
+      .fof_vl_o        (fof_vl_o)
+  );
 
-  // Post a row once no line counted at or below it is pending
-  // Rows below were posted with their counts at zero, and address generation has passed the
-  // micro-op, so only the count of this row is read.
-  logic wk_row_clear;
-  assign wk_row_clear = (cnt_q[wk_idx][wk_uop_q][wk_row_q] == '0);
+  sph_lsq_moq_walk #(
+      .Stores(1'b1)
+  ) u_store_walk (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush_i),
+      .head_i          (head_q),
+      .tail_i          (tail_q),
+      .commit_i        (commit_q),
+      .flush_tail_i    (flush_tail),
+      .valid_i         (valid_q),
+      .ready_i         (ready_q),
+      .desc_i          (desc_q),
+      .wf_i            (wf_q),
+      .wf_mis_i        (wf_mis_q),
+      .bus_fault_i     (bus_fault_q),
+      .disp_i          (disp_q),
+      .rob_i           (rob_q),
+      .cnt_i           (cnt_q),
+      .ag_ptr_i        (ag_ptr_i),
+      .ag_busy_i       (ag_busy_i),
+      .ag_uop_i        (ag_uop_i),
+      .wk_idx_o        (store_idx),
+      .wk_uop_o        (store_uop),
+      .wk_rob_o        (store_rob),
+      .sdb_look_ready_i(sdb_look_ready_i),
+      .wk_mask_ready_i (1'b1),
+      .wk_mask_i       ('0),
+      .rpt_valid_o     (store_valid),
+      .rpt_post_o      (store_post),
+      .rpt_done_o      (store_done),
+      .rpt_done_data_o (store_done_data),
+      .rpt_post_data_o (store_post_data),
+      .rpt_grant_i     (store_grant),
+      .fof_valid_o     (store_fof_valid),
+      .fof_trap_o      (store_fof_trap),
+      .fof_vl_o        (store_fof_vl)
+  );
 
-  assign wk_rob_o = rob_q[wk_idx][wk_uop_q];
-  assign sdb_look_moq_o = wk_idx;
-  assign sdb_look_uop_o = wk_uop_q;
+  assign sdb_look_moq_o = store_idx;
+  assign sdb_look_uop_o = store_uop;
 
-  // Report a fault of a word-run EEW 8 access at its first byte
-  // The first word of the body may start at a byte vstart, which the stride holds.
-  vstart_t wk_fault_byte;
-  always_comb begin
-    wk_fault_byte = vstart_t'(wk_fault_elem);
-    if (word_run(wk_desc.mode)) begin
-      wk_fault_byte = (wk_fault_elem == wk_desc.vstart) ? vstart_t'(wk_desc.stride)
-          : vstart_t'(wk_fault_elem) << 2;
-    end
-  end
-
-  // Build the report of the walker
-  always_comb begin
-    vl_t body_hi;
-    rpt_valid_o = 1'b0;
-    rpt_post_o = 1'b0;
-    rpt_done_o = 1'b0;
-    rpt_done_data_o = '0;
-    rpt_done_data_o.valid = 1'b1;
-    rpt_done_data_o.epoch = wk_desc.epoch;
-    rpt_done_data_o.rob = rob_q[wk_idx][wk_uop_q];
-    rpt_done_data_o.fault = wk_fault;
-    rpt_done_data_o.cause = wk_fault ? wk_cause : '0;
-    rpt_done_data_o.fault_elem = wk_fault ? wk_fault_byte : '0;
-    body_hi = (wk_fault_elem < wk_desc.vl) ? wk_fault_elem : wk_desc.vl;
-    for (int g = 0; g < NumLg; g++) begin
-      rpt_post_data_o[g] = '0;
-      rpt_post_data_o[g].valid = 1'b1;
-      rpt_post_data_o[g].epoch = wk_desc.epoch;
-      rpt_post_data_o[g].rob = rob_q[wk_idx][wk_uop_q];
-      rpt_post_data_o[g].row = wk_row_q;
-      for (int h = 0; h < LgHalves; h++) begin
-        logic [VlW+1:0] elem;
-        logic [MaskIdxW-1:0] mask_idx;
-        elem = ((VlW + 2)'(wk_uop_q) << wk_log)
-            + ((VlW + 2)'((int'(wk_row_q) * RowHalvesLsq + g * LgHalves + h)) >> (wk_desc.eew64 ? 1 : 0));
-        mask_idx = MaskIdxW'(elem) & MaskIdxW'((1 << wk_log) - 1);
-        rpt_post_data_o[g].delivered[h] = (elem >= (VlW + 2)'(wk_desc.vstart))
-            && (elem < (VlW + 2)'(body_hi)) && (!wk_desc.masked || wk_mask_i[mask_idx]);
-
-        // Take every half that holds a body byte of a mask load
-        if (wk_desc.mode == MemMask) begin
-          elem = (VlW + 2)'((int'(wk_row_q) * RowHalvesLsq + g * LgHalves + h) * 4);
-          rpt_post_data_o[g].delivered[h] = (elem + (VlW + 2)'(3) >= (VlW + 2)'(wk_desc.vstart))
-              && (elem < (VlW + 2)'(body_hi));
-        end
-      end
-      if (wk_desc.mode == MemMask) rpt_post_data_o[g].end_byte = 16'(body_hi);
-    end
-    if (wk_state_q == WkIdle && wk_q != tail_q && valid_q[wk_idx] && ready_q[wk_idx]
-        && wk_desc.mode == MemFence) begin
-      rpt_valid_o = (wk_q == head_q) && disp_q[wk_idx][0];
-      rpt_done_o = 1'b1;
-      rpt_done_data_o.rob = rob_q[wk_idx][0];
-      rpt_done_data_o.fault = 1'b0;
-      rpt_done_data_o.cause = '0;
-      rpt_done_data_o.fault_elem = '0;
-    end else if (wk_state_q == WkUop && wk_live && wk_desc.store) begin
-      rpt_valid_o = wk_uop_ready;
-      rpt_done_o  = 1'b1;
-    end else if (wk_state_q == WkPost) begin
-      rpt_valid_o = wk_row_clear;
-      rpt_post_o  = 1'b1;
-      rpt_done_o  = (wk_row_q == row_t'(RowsPerReg - 1));
-    end
-  end
-
-  assign wk_emit = rpt_valid_o && rpt_grant_i;
-
-  // Give decode the new vl as the walker leaves a fault-only-first load
-  // The walker reaches the last micro-op only after every line of the earlier ones is in, and
-  // leaves it after its own lines, so the lowest fault is final by then.
-  logic wk_leave;
-
-  assign wk_leave = !flush_i && wk_last_uop && (((wk_state_q == WkUop) && !wk_live)
-      || ((wk_state_q == WkPost) && wk_emit && (wk_row_q == row_t'(RowsPerReg - 1))));
-  assign fof_valid_o = wk_leave && !wk_desc.store && wk_desc.fof;
-  assign fof_trap_o = (wk_fault_elem == '0) && (wk_fault_elem < wk_desc.vl);
-  assign fof_vl_o = (wk_fault_elem < wk_desc.vl) ? wk_fault_elem : wk_desc.vl;
+  // Send a store completion beside a load post that completes nothing
+  assign load_grant = rpt_grant_i && load_valid;
+  assign store_grant = rpt_grant_i && store_valid && !(load_valid && load_done);
+  assign rpt_valid_o = load_valid || store_valid;
+  assign rpt_post_o = load_valid && load_post;
+  assign rpt_done_o = (load_valid && load_done) || store_valid;
+  assign rpt_done_data_o = (load_valid && load_done) ? load_done_data : store_done_data;
+  assign rpt_post_data_o = load_post_data;
 
   // Look up load state for the return crossbar
   always_comb begin
@@ -689,64 +653,10 @@ module sph_lsq_moq
     end
   end
 
-  // Walk the entries in program order and report
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wk_q <= '0;
-      wk_uop_q <= '0;
-      wk_row_q <= '0;
-      wk_state_q <= WkIdle;
-    end else if (flush_i && (ring_dist(wk_q, head_q) >= ring_dist(commit_q, head_q))) begin
-      wk_q <= flush_tail;
-      wk_uop_q <= '0;
-      wk_row_q <= '0;
-      wk_state_q <= WkIdle;
-    end else begin
-      unique case (wk_state_q)
-        WkIdle: begin
-          if (wk_q != tail_q && valid_q[wk_idx] && ready_q[wk_idx]) begin
-            if (wk_desc.mode == MemFence) begin
-              if (wk_emit) wk_q <= wk_q + 1'b1;
-            end else begin
-              wk_uop_q   <= '0;
-              wk_state_q <= WkUop;
-            end
-          end
-        end
-        WkUop: begin
-          if (!wk_live || (wk_desc.store && wk_emit)) begin
-            if (wk_last_uop) begin
-              wk_q <= wk_q + 1'b1;
-              wk_state_q <= WkIdle;
-            end else begin
-              wk_uop_q <= wk_uop_q + 1'b1;
-            end
-          end else if (!wk_desc.store && wk_uop_ready) begin
-            wk_row_q   <= '0;
-            wk_state_q <= WkPost;
-          end
-        end
-        WkPost: begin
-          if (wk_emit) begin
-            wk_row_q <= wk_row_q + 1'b1;
-            if (wk_row_q == row_t'(RowsPerReg - 1)) begin
-              if (wk_last_uop) begin
-                wk_q <= wk_q + 1'b1;
-                wk_state_q <= WkIdle;
-              end else begin
-                wk_uop_q   <= wk_uop_q + 1'b1;
-                wk_state_q <= WkUop;
-              end
-            end
-          end
-        end
-        default: wk_state_q <= WkIdle;
-      endcase
-    end
-  end
-
   // Fields that the queue does not read
   logic unused_fields;
-  assign unused_fields = ^{cfg_i, commit_i, disp_uop_i, b_desc, c_desc, wk_desc, drain_desc};
+  assign unused_fields = ^{cfg_i, commit_i, disp_uop_i, b_desc, c_desc, drain_desc, load_idx, load_uop,
+                           store_rob, store_post, store_done, store_post_data, store_fof_valid,
+                           store_fof_trap, store_fof_vl};
 
 endmodule

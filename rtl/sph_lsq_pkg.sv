@@ -35,9 +35,8 @@ package sph_lsq_pkg;
   typedef word_idx_t [SorterWidth-1:0] word_map_t;
   typedef logic [SorterWidth-1:0] group_mask_t;
 
-  // Sorter tag of a strided load group
+  // Sorter tag of a strided load group, exactly the sorter's 8 tag bits
   typedef struct packed {
-    logic spare;
     uop_idx_t uop;
     moq_idx_t moq;
   } group_tag_t;
@@ -78,6 +77,27 @@ package sph_lsq_pkg;
     logic [1:0] rot;
   } rd_info_t;
 
+  // Returned line on its way to the row writes
+  typedef struct packed {
+    ctx_t ctx;
+    epoch_t epoch;
+    moq_idx_t moq;
+    uop_idx_t uop;
+    row_t row;
+    preg_t vd;
+    logic eew64;
+    vl_t elem_lo;
+    vl_t elem_hi;
+    ofs_t ofs;
+    logic err;
+    logic dropped;
+    logic mapped;
+    logic bytes;
+    logic [1:0] rot;
+    group_mask_t members;
+    word_map_t words;
+  } rd_line_meta_t;
+
   // Line written or cut, read port to context
   typedef struct packed {
     logic valid;
@@ -88,6 +108,21 @@ package sph_lsq_pkg;
     logic err;
     vl_t err_elem;
   } rd_line_done_t;
+
+  // Lowest and highest set slot of a group mask
+  function automatic group_idx_t first_member(input group_mask_t mask);
+    group_idx_t index;
+    index = '0;
+    for (int k = SorterWidth - 1; k >= 0; k--) if (mask[k]) index = group_idx_t'(k);
+    return index;
+  endfunction
+
+  function automatic group_idx_t last_member(input group_mask_t mask);
+    group_idx_t index;
+    index = '0;
+    for (int k = 0; k < SorterWidth; k++) if (mask[k]) index = group_idx_t'(k);
+    return index;
+  endfunction
 
   // Row of an element in its register
   function automatic row_t elem_row(input vl_t elem, input logic eew64);

@@ -140,7 +140,7 @@ module sph_lsq_rdidx
 
   always_comb begin
     group_tag_t tag;
-    tag = '{spare: 1'b0, uop: c_q.uop, moq: c_q.moq};
+    tag = '{uop: c_q.uop, moq: c_q.moq};
     grp_o = '0;
     grp_o.ctx = c_q.ctx;
     grp_o.epoch = c_q.epoch;

@@ -39,35 +39,7 @@ module sph_lsq_rdport
 );
 
   localparam int T = NumRdTrk;
-  localparam int RowLog = $clog2(RowHalvesLsq);
-  localparam int RegLog = $clog2(RegBytes);
-  localparam int QPtrW = ArIdW + 1;
   localparam int CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
-
-  typedef struct packed {
-    rd_trk_t id;
-    logic [1:0] beats_m1;
-  } dq_entry_t;
-
-  typedef struct packed {
-    ctx_t ctx;
-    epoch_t epoch;
-    moq_idx_t moq;
-    uop_idx_t uop;
-    row_t row;
-    preg_t vd;
-    logic eew64;
-    vl_t elem_lo;
-    vl_t elem_hi;
-    ofs_t ofs;
-    logic err;
-    logic dropped;
-    logic mapped;
-    logic bytes;
-    logic [1:0] rot;
-    group_mask_t members;
-    word_map_t words;
-  } line_meta_t;
 
   typedef struct packed {
     group_mask_t second_members;
@@ -105,12 +77,6 @@ module sph_lsq_rdport
   rd_trk_t [T-1:0][3:0] id_map_q;
   logic [T-1:0][1:0] trk_beat_q;
 
-  // Delivery order per context
-  dq_entry_t [NumCtx-1:0][T-1:0] dq_q;
-  logic [NumCtx-1:0][QPtrW-1:0] dq_rd_q;
-  logic [NumCtx-1:0][QPtrW-1:0] dq_wr_q;
-  logic [NumCtx-1:0][1:0] dq_beat_q;
-
   // Address channel
   logic ar_valid_q;
   axi_ar_t ar_q;
@@ -118,8 +84,8 @@ module sph_lsq_rdport
   // Line pipeline
   logic fetch_valid_q;
   logic fetch_second_q;
-  line_meta_t fetch_meta_q;
-  line_meta_t [1:0] line_meta_q;
+  rd_line_meta_t fetch_meta_q;
+  rd_line_meta_t [1:0] line_meta_q;
   logic [1:0][LineW-1:0] line_data_q;
   logic [1:0] line_valid_q;
   logic line_rd_q;
@@ -299,24 +265,22 @@ module sph_lsq_rdport
   rd_trk_t pick_trk;
   logic free_push;
 
-  // Look up the head of every delivery order one cycle ahead
-  // The candidate is formed from the pointers as they will be after this cycle, so that the
-  // crossbar pick and the line buffer read start from registers.
-  logic [NumCtx-1:0] cand_valid_q;
-  rd_trk_t [NumCtx-1:0] cand_trk_q;
-  rd_trk_t [NumCtx-1:0] cand_id_q;
-  logic [NumCtx-1:0][1:0] cand_beat_q;
-  logic [NumCtx-1:0][1:0] cand_beats_m1_q;
-  moq_idx_t [NumCtx-1:0] cand_moq_q;
-  uop_idx_t [NumCtx-1:0] cand_uop_q;
+  // Head of every delivery order, looked up one cycle ahead
+  logic [NumCtx-1:0] cand_valid;
+  rd_trk_t [NumCtx-1:0] cand_trk;
+  rd_trk_t [NumCtx-1:0] cand_id;
+  logic [NumCtx-1:0][1:0] cand_beat;
+  logic [NumCtx-1:0][1:0] cand_beats_m1;
+  moq_idx_t [NumCtx-1:0] cand_moq;
+  uop_idx_t [NumCtx-1:0] cand_uop;
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      cur_trk[c] = cand_trk_q[c];
-      cur_valid[c] = cand_valid_q[c] && trk_ret_q[cand_trk_q[c]];
-      cur_stale[c] = trk_drop_q[cand_trk_q[c]];
-      look_moq_o[c] = cand_moq_q[c];
-      look_uop_o[c] = cand_uop_q[c];
+      cur_trk[c] = cand_trk[c];
+      cur_valid[c] = cand_valid[c] && trk_ret_q[cand_trk[c]];
+      cur_stale[c] = trk_drop_q[cand_trk[c]];
+      look_moq_o[c] = cand_moq[c];
+      look_uop_o[c] = cand_uop[c];
     end
   end
 
@@ -356,8 +320,8 @@ module sph_lsq_rdport
   assign free_push = xb_take;
 
   // Describe the picked line
-  line_meta_t pick_meta;
-  rd_info_t   pick_info;
+  rd_line_meta_t pick_meta;
+  rd_info_t pick_info;
   always_comb begin
     pick_info = look_info_i[xb_grant_idx];
     pick_meta.ctx = ctx_t'(xb_grant_idx);
@@ -412,7 +376,7 @@ module sph_lsq_rdport
   ) u_map_ram (
       .clk_i    (clk_i),
       .rd_en_i  (xb_take && !cur_stale[xb_grant_idx]),
-      .rd_addr_i(cand_id_q[xb_grant_idx]),
+      .rd_addr_i(cand_id[xb_grant_idx]),
       .rd_data_o(map_rdata),
       .wr_en_i  (ar_take && ar_req_sel.mapped),
       .wr_addr_i(new_trk[ar_req_sel.beats_m1]),
@@ -426,9 +390,8 @@ module sph_lsq_rdport
   assign r_ready_o = rst_ni;
 
   // Step through the rows of the head line
-  line_meta_t head_meta;
+  rd_line_meta_t head_meta;
   logic [LineW-1:0] head_data;
-  row_t row_first;
   row_t row_last;
   row_t row_cur;
   logic [NumLg-1:0] step_need;
@@ -447,86 +410,20 @@ module sph_lsq_rdport
       && !flush_i[head_meta.ctx];
   assign head_data = line_data_q[line_rd_q];
 
-  always_comb begin
-    logic signed [OfsW:0] lo_half;
-    logic signed [OfsW:0] hi_half;
-    logic signed [OfsW+2:0] line_byte;
-    int elem_log;
-    logic [VlW+1:0] elem_base;
-    elem_log  = RegLog - (head_meta.eew64 ? 3 : 2);
-    elem_base = (VlW + 2)'(head_meta.uop) << elem_log;
-    if (head_meta.mapped) begin
-      lo_half = (OfsW + 1)'(((VlW + 2)'(head_meta.elem_lo) - elem_base) << (head_meta.eew64 ? 1 : 0));
-      hi_half = (OfsW + 1)'((((VlW + 2)'(head_meta.elem_hi) - elem_base) << (head_meta.eew64 ? 1 : 0))
-          - 1'b1);
-    end else begin
-      lo_half = (head_meta.ofs < 0) ? '0 : (OfsW + 1)'(head_meta.ofs);
-      hi_half = (OfsW + 1)'(head_meta.ofs) + (OfsW + 1)'(LineWords - 1)
-          + (OfsW + 1)'(head_meta.rot != '0);
-      if (hi_half > (OfsW + 1)'(RegHalves - 1)) hi_half = (OfsW + 1)'(RegHalves - 1);
-    end
-    row_first = row_t'(lo_half >>> RowLog);
-    row_last = row_t'(hi_half >>> RowLog);
-    row_cur = started_q ? row_q : row_first;
-    first_elem = vl_t'(elem_base + ((VlW + 2)'(lo_half) >> (head_meta.eew64 ? 1 : 0)));
-
-    // Count the first byte of a mask load line from its byte offset
-    line_byte = ((OfsW + 3)'(head_meta.ofs) <<< 2) + (OfsW + 3)'(head_meta.rot);
-    if (head_meta.bytes) begin
-      first_elem = vl_t'(((VlW + 2)'(head_meta.uop) << RegLog)
-          + ((line_byte < 0) ? '0 : (VlW + 2)'(line_byte)));
-    end
-    if (first_elem < head_meta.elem_lo) first_elem = head_meta.elem_lo;
-
-    for (int g = 0; g < NumLg; g++) begin
-      wr_o[g] = '0;
-      wr_o[g].ctx = head_meta.ctx;
-      wr_o[g].epoch = head_meta.epoch;
-      wr_o[g].preg = head_meta.vd;
-      wr_o[g].row = row_cur;
-      for (int h = 0; h < LgHalves; h++) begin
-        logic signed [OfsW+1:0] half;
-        logic signed [OfsW+1:0] rel;
-        logic [VlW+1:0] elem;
-        word_idx_t word;
-        logic in_line;
-        logic signed [OfsW+3:0] byte_index;
-        logic [3:0] in_bytes;
-        logic [VlW+1:0] byte_pos;
-        half = (OfsW + 2)'(int'(row_cur) * RowHalvesLsq + g * LgHalves + h);
-        rel  = half - (OfsW + 2)'(head_meta.ofs);
-        elem = elem_base + ((VlW + 2)'(half) >> (head_meta.eew64 ? 1 : 0));
-        if (head_meta.mapped) begin
-          word = head_meta.words[elem[GroupIdxW-1:0]] | word_idx_t'(head_meta.eew64 && half[0]);
-          in_line = head_meta.members[elem[GroupIdxW-1:0]];
-        end else begin
-          word = rel[WordIdxW-1:0];
-          in_line = (rel >= 0) && (rel < (OfsW + 2)'(LineWords));
-        end
-        wr_o[g].data[32*h+:32] = head_data[32*word+:32];
-        wr_o[g].half_en[h] = in_line && !head_meta.err
-            && (elem >= (VlW + 2)'(head_meta.elem_lo)) && (elem < (VlW + 2)'(head_meta.elem_hi));
-
-        // Enable the bytes of a mask load that fall in the line
-        // The half past the last word of the line takes its first bytes when the load is not
-        // word aligned. The other bytes of a half at either end of the body are written as
-        // well, because the load row takes them back from the old destination.
-        for (int k = 0; k < 4; k++) begin
-          byte_index  = ((OfsW + 4)'(rel) <<< 2) + (OfsW + 4)'(k) - (OfsW + 4)'(head_meta.rot);
-          in_bytes[k] = (byte_index >= 0) && (byte_index < (OfsW + 4)'(LineBytes));
-        end
-        byte_pos = ((VlW + 2)'(head_meta.uop) << RegLog) + ((VlW + 2)'(half) << 2);
-        if (head_meta.bytes) begin
-          wr_o[g].half_en[h] = (in_bytes != '0) && !head_meta.err
-              && (byte_pos + (VlW + 2)'(3) >= (VlW + 2)'(head_meta.elem_lo))
-              && (byte_pos < (VlW + 2)'(head_meta.elem_hi));
-          wr_o[g].keep_bytes[4*h+:4] = wr_o[g].half_en[h] ? ~in_bytes : '0;
-        end
-      end
-      step_need[g]  = line_valid_q[line_rd_q] && (wr_o[g].half_en != '0) && !acc_q[g] && head_live;
-      wr_o[g].valid = step_need[g];
-    end
-  end
+  sph_lsq_rdrow u_row (
+      .valid_i     (line_valid_q[line_rd_q]),
+      .live_i      (head_live),
+      .meta_i      (head_meta),
+      .data_i      (head_data),
+      .started_i   (started_q),
+      .row_i       (row_q),
+      .acc_i       (acc_q),
+      .row_last_o  (row_last),
+      .row_cur_o   (row_cur),
+      .first_elem_o(first_elem),
+      .need_o      (step_need),
+      .wr_o        (wr_o)
+  );
 
   assign step_done = line_valid_q[line_rd_q] && ((step_need & ~wr_ready_i) == '0);
   assign line_done = step_done && (row_cur == row_last || head_meta.err);
@@ -677,82 +574,26 @@ module sph_lsq_rdport
   end
 
   // Delivery order
-  logic [NumCtx-1:0][QPtrW-1:0] dq_rd_d;
-  logic [NumCtx-1:0][QPtrW-1:0] dq_wr_d;
-  logic [NumCtx-1:0][1:0] dq_beat_d;
-  logic [NumCtx-1:0] dq_push;
-  always_comb begin
-    for (int c = 0; c < NumCtx; c++) begin
-      dq_push[c]   = ar_take && ar_grant[c];
-      dq_rd_d[c]   = dq_rd_q[c];
-      dq_beat_d[c] = dq_beat_q[c];
-      dq_wr_d[c]   = dq_wr_q[c] + QPtrW'(dq_push[c]);
-      if (xb_take && xb_grant[c]) begin
-        if (dq_beat_q[c] == cand_beats_m1_q[c]) begin
-          dq_beat_d[c] = '0;
-          dq_rd_d[c]   = dq_rd_q[c] + 1'b1;
-        end else begin
-          dq_beat_d[c] = dq_beat_q[c] + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dq_q <= '0;
-      dq_rd_q <= '0;
-      dq_wr_q <= '0;
-      dq_beat_q <= '0;
-    end else begin
-      for (int c = 0; c < NumCtx; c++) begin
-        if (dq_push[c]) begin
-          dq_q[c][dq_wr_q[c][ArIdW-1:0]] <= '{
-              id: new_trk[ar_req_sel.beats_m1],
-              beats_m1: ar_req_sel.beats_m1
-          };
-        end
-        dq_rd_q[c]   <= dq_rd_d[c];
-        dq_wr_q[c]   <= dq_wr_d[c];
-        dq_beat_q[c] <= dq_beat_d[c];
-      end
-    end
-  end
-
-  // Next head of each delivery order, taking a burst pushed in this cycle
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cand_valid_q <= '0;
-      cand_trk_q <= '0;
-      cand_id_q <= '0;
-      cand_beat_q <= '0;
-      cand_beats_m1_q <= '0;
-      cand_moq_q <= '0;
-      cand_uop_q <= '0;
-    end else begin
-      for (int c = 0; c < NumCtx; c++) begin
-        dq_entry_t entry;
-        rd_trk_t   trk;
-        cand_valid_q[c] <= (dq_rd_d[c] != dq_wr_d[c]);
-        cand_beat_q[c]  <= dq_beat_d[c];
-        if (dq_push[c] && (dq_rd_d[c] == dq_wr_q[c])) begin
-          cand_id_q[c] <= new_trk[ar_req_sel.beats_m1];
-          cand_trk_q[c] <= new_trk[dq_beat_d[c]];
-          cand_beats_m1_q[c] <= ar_req_sel.beats_m1;
-          cand_moq_q[c] <= ar_req_sel.moq;
-          cand_uop_q[c] <= ar_req_sel.uop;
-        end else begin
-          entry = dq_q[c][dq_rd_d[c][ArIdW-1:0]];
-          trk   = id_map_q[entry.id][dq_beat_d[c]];
-          cand_id_q[c] <= entry.id;
-          cand_trk_q[c] <= trk;
-          cand_beats_m1_q[c] <= entry.beats_m1;
-          cand_moq_q[c] <= trk_moq_q[trk];
-          cand_uop_q[c] <= trk_uop_q[trk];
-        end
-      end
-    end
-  end
+  sph_lsq_rdorder u_order (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .push_i         (ar_take ? ar_grant : '0),
+      .new_trk_i      (new_trk),
+      .push_beats_m1_i(ar_req_sel.beats_m1),
+      .push_moq_i     (ar_req_sel.moq),
+      .push_uop_i     (ar_req_sel.uop),
+      .id_map_i       (id_map_q),
+      .trk_moq_i      (trk_moq_q),
+      .trk_uop_i      (trk_uop_q),
+      .take_i         (xb_take ? xb_grant : '0),
+      .cand_valid_o   (cand_valid),
+      .cand_trk_o     (cand_trk),
+      .cand_id_o      (cand_id),
+      .cand_beat_o    (cand_beat),
+      .cand_beats_m1_o(cand_beats_m1),
+      .cand_moq_o     (cand_moq),
+      .cand_uop_o     (cand_uop)
+  );
 
   // Line pipeline
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -770,7 +611,7 @@ module sph_lsq_rdport
       acc_q <= '0;
     end else begin
       fetch_valid_q  <= xb_take && !cur_stale[xb_grant_idx];
-      fetch_second_q <= (cand_beat_q[xb_grant_idx] != '0);
+      fetch_second_q <= (cand_beat[xb_grant_idx] != '0);
       if (xb_take) fetch_meta_q <= pick_meta;
       if (fetch_valid_q) begin
         line_meta_q[line_wr_q] <= fetch_meta_q;

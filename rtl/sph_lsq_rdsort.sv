@@ -57,6 +57,8 @@ module sph_lsq_rdsort
     logic [BlockW-1:0] block;
     word_map_t words;
     group_mask_t heads;
+    group_mask_t pairs;
+    group_idx_t [SorterWidth-1:0] follow;
     logic [MoqEntries-1:0] blockers;
     line_addr_t [SorterWidth-1:0] line;
     group_mask_t [SorterWidth-1:0] members;
@@ -87,6 +89,8 @@ module sph_lsq_rdsort
     end
     srt_rec.words   = '0;
     srt_rec.heads   = '0;
+    srt_rec.pairs   = '0;
+    srt_rec.follow  = '0;
     srt_rec.members = '0;
     for (int s = 0; s < SorterWidth; s++) begin
       srt_rec.line[s]  = srt_i.slots[s].addr[AddrW-1:LineOffsetW];
@@ -100,6 +104,23 @@ module sph_lsq_rdsort
           srt_rec.members[s][srt_i.slots[t].elem[GroupIdxW-1:0]] = 1'b1;
         end
       end
+    end
+
+    // Find the next line of each line, and whether it follows in the same chunk
+    // The pair is found here, before the buffer, to keep the address compare off the path from
+    // the buffer's read data to its next read.
+    for (int s = 0; s < SorterWidth; s++) begin
+      logic found;
+      found = 1'b0;
+      for (int t = s + 1; t < SorterWidth; t++) begin
+        if (!found && srt_rec.heads[t]) begin
+          srt_rec.follow[s] = group_idx_t'(t);
+          found = 1'b1;
+        end
+      end
+      srt_rec.pairs[s] = srt_rec.heads[s] && found
+          && (srt_rec.line[srt_rec.follow[s]] == srt_rec.line[s] + 1'b1)
+          && (srt_rec.line[s][LineOffsetW+1:LineOffsetW] != 2'b11);
     end
   end
 
@@ -164,7 +185,6 @@ module sph_lsq_rdsort
         group_mask_t next_members;
         group_idx_t next_lo;
         group_idx_t next_hi;
-        logic next_found;
         logic pair;
         logic any;
         waiting = '0;
@@ -172,39 +192,17 @@ module sph_lsq_rdsort
           waiting[s] = cur_left[c][s] && ((NumPorts == 1) || (int'(cur[c].line[s][PortBit]) == p));
         end
         any = cur_valid[c] && (waiting != '0) && !flush_i[c] && clear[c];
-        sel = '0;
-        for (int s = SorterWidth - 1; s >= 0; s--) begin
-          if (waiting[s]) sel = group_idx_t'(s);
-        end
+        sel = first_member(waiting);
         members = cur[c].members[sel];
-        lo = '0;
-        hi = '0;
-        for (int k = SorterWidth - 1; k >= 0; k--) begin
-          if (members[k]) lo = group_idx_t'(k);
-        end
-        for (int k = 0; k < SorterWidth; k++) begin
-          if (members[k]) hi = group_idx_t'(k);
-        end
+        lo = first_member(members);
+        hi = last_member(members);
         // Pair the next line when it follows in the same chunk, as a two-beat burst
-        next = '0;
-        next_found = 1'b0;
-        for (int s = 0; s < SorterWidth; s++) begin
-          if (!next_found && cur_left[c][s] && (group_idx_t'(s) > sel)) begin
-            next = group_idx_t'(s);
-            next_found = 1'b1;
-          end
-        end
-        pair = next_found && (cur[c].line[next] == cur[c].line[sel] + 1'b1)
-            && (cur[c].line[sel][LineOffsetW+1:LineOffsetW] != 2'b11);
+        // Lines of one port leave in address order, so the next line is still waiting.
+        next = cur[c].follow[sel];
+        pair = cur[c].pairs[sel];
         next_members = cur[c].members[next];
-        next_lo = '0;
-        next_hi = '0;
-        for (int k = SorterWidth - 1; k >= 0; k--) begin
-          if (next_members[k]) next_lo = group_idx_t'(k);
-        end
-        for (int k = 0; k < SorterWidth; k++) begin
-          if (next_members[k]) next_hi = group_idx_t'(k);
-        end
+        next_lo = first_member(next_members);
+        next_hi = last_member(next_members);
 
         req_valid_o[c][p] = any;
         req_o[c][p] = '0;
@@ -242,28 +240,42 @@ module sph_lsq_rdsort
   end
 
   // Read the next group of one context
-  // A context reads when its head leaves in this cycle or is empty, so that a group whose
-  // lines all go out at once frees its place without a gap.
-  logic [NumCtx-1:0] fetch_need;
+  // The buffer is read for a context chosen from registered state, and the read is taken only
+  // if the context's head leaves in this cycle or is empty. A group whose lines all go out at
+  // once then frees its place without a gap, and the late decision to leave ends at the
+  // pointers instead of the buffer's read address. Empty heads are read first.
+  logic [NumCtx-1:0] fetch_any;
+  logic [NumCtx-1:0] fetch_empty;
+  logic fetch_try;
   logic fetch;
   logic [CtxIdxW-1:0] fetch_ctx;
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      fetch_need[c] = (stored_q[c] != '0) && !flush_i[c] && (!cur_valid[c] || pop[c]);
+      fetch_any[c]   = (stored_q[c] != '0) && !flush_i[c];
+      fetch_empty[c] = fetch_any[c] && !cur_valid[c];
     end
-    fetch = 1'b0;
+    fetch_try = 1'b0;
     fetch_ctx = '0;
     for (int k = 1; k <= NumCtx; k++) begin
       logic [CtxIdxW-1:0] c;
       c = fetch_last_q + CtxIdxW'(k);
-      if (!fetch && fetch_need[c]) begin
-        fetch = 1'b1;
+      if (!fetch_try && fetch_empty[c]) begin
+        fetch_try = 1'b1;
         fetch_ctx = c;
       end
     end
+    for (int k = 1; k <= NumCtx; k++) begin
+      logic [CtxIdxW-1:0] c;
+      c = fetch_last_q + CtxIdxW'(k);
+      if (!fetch_try && fetch_any[c]) begin
+        fetch_try = 1'b1;
+        fetch_ctx = c;
+      end
+    end
+    fetch = fetch_try && (!cur_valid[fetch_ctx] || pop[fetch_ctx]);
   end
 
-  assign ram_rd_en   = fetch;
+  assign ram_rd_en   = fetch_try;
   assign ram_rd_addr = ram_addr_t'({fetch_ctx, rd_ptr_q[fetch_ctx]});
 
   sph_ram_1r1w #(
@@ -291,10 +303,8 @@ module sph_lsq_rdsort
       fetch_last_q <= CtxIdxW'(NumCtx - 1);
     end else begin
       fetch_valid_q <= fetch;
-      if (fetch) begin
-        fetch_ctx_q  <= fetch_ctx;
-        fetch_last_q <= fetch_ctx;
-      end
+      if (fetch) fetch_ctx_q <= fetch_ctx;
+      if (fetch_try) fetch_last_q <= fetch_ctx;
       for (int c = 0; c < NumCtx; c++) begin
         logic push;
         logic take;
@@ -342,6 +352,6 @@ module sph_lsq_rdsort
 
   // Sorter fields not used by loads
   logic unused_fields;
-  assign unused_fields = ^{srt_i, srt_tag.spare};
+  assign unused_fields = ^{srt_i};
 
 endmodule

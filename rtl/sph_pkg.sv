@@ -39,7 +39,7 @@ package sph_pkg;
   localparam int IqEntries = 16;
   localparam int SorterWidth = 16;
   localparam int IdxJobSlots = 4;
-  localparam int MoqEntries = 16;
+  localparam int MoqEntries = 32;
   localparam int XluJobsPerCtx = 1;
 
   // Widths

@@ -39,11 +39,14 @@ rtl/sph_isc_layer.sv
 rtl/sph_isc.sv
 rtl/sph_lsq_pkg.sv
 rtl/sph_lsq_st_pkg.sv
+rtl/sph_lsq_moq_walk.sv
 rtl/sph_lsq_moq.sv
 rtl/sph_lsq_agen.sv
 rtl/sph_lsq_rdidx.sv
 rtl/sph_lsq_rdsort.sv
 rtl/sph_lsq_rdmask.sv
+rtl/sph_lsq_rdrow.sv
+rtl/sph_lsq_rdorder.sv
 rtl/sph_lsq_rdport.sv
 rtl/sph_lsq_xbar.sv
 rtl/sph_lsq_stchk.sv
