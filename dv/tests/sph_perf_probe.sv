@@ -18,6 +18,9 @@ module sph_perf_rename_probe
     input logic [               5:0] shared_count_i
 );
 
+  // Close each cycle once every probe has sampled it
+  always @(negedge clk_i) sph_perf_pkg::close_cycle();
+
   always @(posedge clk_i) begin
     sph_perf_pkg::tick();
     sph_perf_pkg::add("rename: private registers free", $countones(priv_free_i));
@@ -64,6 +67,7 @@ module sph_perf_decode_probe
 
   always @(posedge clk_i) begin
     if (ctx_i == 0) begin
+      sph_perf_pkg::budget("instruction queue", iq_count_i, IqEntries, !iq_room_i);
       sph_perf_pkg::add("decode: instruction queue entries", iq_count_i);
       if (!core_valid_i) sph_perf_pkg::add("decode: nothing offered by the core");
       if (core_valid_i && !core_ready_i) begin
@@ -87,7 +91,10 @@ module sph_perf_rob_probe
 );
 
   always @(posedge clk_i) begin
-    if (ctx_i == '0) sph_perf_pkg::add("ROB: entries held", count_i);
+    if (ctx_i == '0) begin
+      sph_perf_pkg::budget("ROB", count_i, RobEntries, count_i == 6'(RobEntries));
+      sph_perf_pkg::add("ROB: entries held", count_i);
+    end
   end
 
 endmodule
@@ -102,6 +109,8 @@ module sph_perf_moq_probe
 
   // Only context 0 runs, so every queue is counted
   always @(posedge clk_i) begin
+    sph_perf_pkg::budget("memory-order queue", $countones(valid_i), MoqEntries, $countones(valid_i
+                         ) == MoqEntries);
     sph_perf_pkg::add("memory-order queue: entries held", $countones(valid_i));
   end
 
@@ -121,21 +130,31 @@ module sph_perf_rs_probe
     input logic                     xfer_valid_i,
     input logic                     xfer_ready_i,
     input logic                     load_valid_i,
-    input logic                     load_ready_i
+    input logic                     load_ready_i,
+    input ctx_cfg_t                 cfg_i,
+    input logic                     issue_ready_i
 );
 
   always @(posedge clk_i) begin
     int arith;
     int loads;
     int stores;
+    int own;
     arith  = 0;
     loads  = 0;
     stores = 0;
+    own    = 0;
     for (int i = 0; i < RsEntries; i++) begin
+      if (valid_i[i] && (info_i[i].ctx == '0)) own++;
       if (valid_i[i] && (info_i[i].kind == KindArith)) arith++;
       if (valid_i[i] && (info_i[i].kind == KindLoad)) loads++;
       if (valid_i[i] && (info_i[i].kind == KindStore)) stores++;
     end
+
+    // Count context 0 per bank, and every bank's FMA pipe
+    sph_perf_pkg::budget("RS entries", own, cfg_i.rs_min + cfg_i.rs_cap, !issue_ready_i,
+                         1.0 / NumLg);
+    sph_perf_pkg::fma_pipe(op_valid_i && op_ready_i);
 
     // Sum over the banks, so divide by the bank count
     sph_perf_pkg::add("RS, all banks: arithmetic entries", arith);
@@ -161,23 +180,28 @@ module sph_perf_rdport_probe
   import sph_pkg::*;
   import sph_lsq_pkg::*;
 (
-    input logic                    clk_i,
-    input logic    [RdTrkCntW-1:0] held_i,
-    input logic                    rq_valid_i,
-    input logic                    ar_wait_i,
-    input logic                    rq_early_i,
-    input logic                    ar_fire_i,
-    input logic                    r_fire_i,
-    input logic                    line_waits_i,
-    input logic                    xb_take_i,
-    input vrf_wr_t [    NumLg-1:0] wr_i,
-    input logic    [    NumLg-1:0] wr_ready_i
+    input logic                     clk_i,
+    input logic     [RdTrkCntW-1:0] held_i,
+    input logic                     rq_valid_i,
+    input logic                     ar_wait_i,
+    input logic                     rq_early_i,
+    input logic                     ar_fire_i,
+    input logic                     r_fire_i,
+    input logic                     line_waits_i,
+    input logic                     xb_take_i,
+    input vrf_wr_t  [    NumLg-1:0] wr_i,
+    input logic     [    NumLg-1:0] wr_ready_i,
+    input ctx_cfg_t                 cfg_i
 );
 
   always @(posedge clk_i) begin
     logic held;
     held = 1'b0;
     for (int g = 0; g < NumLg; g++) if (wr_i[g].valid && !wr_ready_i[g]) held = 1'b1;
+    // Count the early-load limit as full, the last 8 of the minimum being for dispatched loads
+    sph_perf_pkg::budget("read trackers", held_i, cfg_i.rdtrk_min + cfg_i.rdtrk_cap,
+                         int'(held_i) + 9 > int'(cfg_i.rdtrk_min) + int'(cfg_i.rdtrk_cap),
+                         1.0 / NumPorts);
     sph_perf_pkg::add("read ports: trackers held", held_i);
     sph_perf_pkg::add("read ports: AR", ar_fire_i);
     sph_perf_pkg::add("read ports: R beats", r_fire_i);
@@ -197,18 +221,22 @@ module sph_perf_wrport_probe
   import sph_pkg::*;
   import sph_lsq_pkg::*;
 (
-    input logic                 clk_i,
-    input logic [WrTrkCntW-1:0] held_i,
-    input logic                 offer_i,
-    input logic                 grant_i,
-    input logic                 hold_i,
-    input logic                 can_take_i,
-    input logic                 aw_fire_i,
-    input logic                 w_fire_i,
-    input logic                 b_fire_i
+    input logic                     clk_i,
+    input logic     [WrTrkCntW-1:0] held_i,
+    input logic                     offer_i,
+    input logic                     grant_i,
+    input logic                     hold_i,
+    input logic                     can_take_i,
+    input logic                     aw_fire_i,
+    input logic                     w_fire_i,
+    input logic                     b_fire_i,
+    input ctx_cfg_t                 cfg_i
 );
 
   always @(posedge clk_i) begin
+    sph_perf_pkg::budget("write trackers", held_i, cfg_i.wrtrk_min + cfg_i.wrtrk_cap,
+                         int'(held_i) >= int'(cfg_i.wrtrk_min) + int'(cfg_i.wrtrk_cap),
+                         1.0 / NumPorts);
     sph_perf_pkg::add("write ports: trackers held", held_i);
     sph_perf_pkg::add("write ports: AW", aw_fire_i);
     sph_perf_pkg::add("write ports: W beats", w_fire_i);
@@ -218,6 +246,26 @@ module sph_perf_wrport_probe
     if (offer_i && !grant_i && hold_i) sph_perf_pkg::add("write ports: offer held by an overlap");
     if (offer_i && !grant_i && !can_take_i)
       sph_perf_pkg::add("write ports: offer waits for staging");
+  end
+
+endmodule
+
+// Store data buffer of context 0
+module sph_perf_sdb_probe
+  import sph_pkg::*;
+(
+    input logic                       clk_i,
+    input logic     [NumSdbSlots-1:0] valid_i,
+    input ctx_t     [NumSdbSlots-1:0] ctx_i,
+    input logic     [            2:0] credit_i,
+    input ctx_cfg_t                   cfg_i
+);
+
+  always @(posedge clk_i) begin
+    int held;
+    held = 0;
+    for (int s = 0; s < NumSdbSlots; s++) if (valid_i[s] && (ctx_i[s] == '0)) held++;
+    sph_perf_pkg::budget("store data buffer", held, cfg_i.sdb_min + cfg_i.sdb_cap, credit_i == '0);
   end
 
 endmodule
@@ -299,16 +347,18 @@ bind sph_lsq_moq sph_perf_moq_probe u_perf_moq_probe (
 );
 
 bind sph_rs_bank sph_perf_rs_probe u_perf_rs_probe (
-    .clk_i       (clk_i),
-    .lg_id_i     (lg_id_i),
-    .valid_i     (entry_valid),
-    .info_i      (entry_info),
-    .op_valid_i  (rs_lg_op_o.valid),
-    .op_ready_i  (lg_rs_op_ready_i),
-    .xfer_valid_i(rs_lg_xfer_o.valid),
-    .xfer_ready_i(lg_rs_xfer_ready_i),
-    .load_valid_i(rs_lg_load_o.valid),
-    .load_ready_i(lg_rs_load_ready_i)
+    .clk_i        (clk_i),
+    .lg_id_i      (lg_id_i),
+    .valid_i      (entry_valid),
+    .info_i       (entry_info),
+    .op_valid_i   (rs_lg_op_o.valid),
+    .op_ready_i   (lg_rs_op_ready_i),
+    .xfer_valid_i (rs_lg_xfer_o.valid),
+    .xfer_ready_i (lg_rs_xfer_ready_i),
+    .load_valid_i (rs_lg_load_o.valid),
+    .load_ready_i (lg_rs_load_ready_i),
+    .cfg_i        (cfg_all_ctx_i[0]),
+    .issue_ready_i(rs_issue_ready_o[0])
 );
 
 bind sph_lsq_rdport sph_perf_rdport_probe u_perf_rdport_probe (
@@ -322,7 +372,8 @@ bind sph_lsq_rdport sph_perf_rdport_probe u_perf_rdport_probe (
     .line_waits_i(cur_valid[0] && !cur_stale[0] && !look_info_i[0].disp),
     .xb_take_i   (xb_take),
     .wr_i        (wr_o),
-    .wr_ready_i  (wr_ready_i)
+    .wr_ready_i  (wr_ready_i),
+    .cfg_i       (cfg_i[0])
 );
 
 bind sph_lsq_wrport sph_perf_wrport_probe u_perf_wrport_probe (
@@ -334,7 +385,8 @@ bind sph_lsq_wrport sph_perf_wrport_probe u_perf_wrport_probe (
     .can_take_i(can_take),
     .aw_fire_i (aw_valid_o && aw_ready_i),
     .w_fire_i  (w_valid_o && w_ready_i),
-    .b_fire_i  (b_valid_i && b_ready_o)
+    .b_fire_i  (b_valid_i && b_ready_o),
+    .cfg_i     (cfg_i[0])
 );
 
 bind sph_lsq_drain sph_perf_drain_probe u_perf_drain_probe (
@@ -344,4 +396,12 @@ bind sph_lsq_drain sph_perf_drain_probe u_perf_drain_probe (
     .rd_req_i  (rd_req_o),
     .rd_gnt_i  (rd_gnt_i),
     .asm_wait_i(asm_blocked)
+);
+
+bind sph_lsq_sdb sph_perf_sdb_probe u_perf_sdb_probe (
+    .clk_i   (clk_i),
+    .valid_i (valid_q),
+    .ctx_i   (ctx_q),
+    .credit_i(credit_o[0]),
+    .cfg_i   (cfg_i[0])
 );
