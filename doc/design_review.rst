@@ -265,9 +265,11 @@ buffer admission rule were worked through without a fault.
        reset values a context holds at most 104 lines per port, about
        85% of the bandwidth with no margin.
      - Serious, target
-     - Not fixed yet. Either more read trackers per port or a stated
-       configuration for the target, measured by ``make throughput``.
-     - ``make throughput``.
+     - Not fixed yet. Loads are now posted apart from stores, so a returned
+       line no longer waits for the data of an older store, and the memory-
+       order queue has 32 entries. Whether 96 early lines per port at reset
+       values reach the target has not been measured on this RTL.
+     - ``make throughput``, not run on this RTL.
    * - 23
      - ``vfmacc.vv`` with vs1, vs2 and vd on even registers, beside a
        ``vse64`` of an even register. The FMA rows need three reads of one
@@ -502,3 +504,27 @@ that line returns.
        byte for ``vlm.v``.
      - ``mem_vlm_offsets`` (offset 61, SLVERR on the second line, trap at
        byte 3)
+
+Review for closure
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 9 30 27
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C6
+     - A full 16-entry memory-order queue at half the throughput rate
+       follows from decode running ahead of a slower stage, so the queue
+       depth alone does not show which stage was slow. The slow stage was
+       the report walker, which posted no load row while an older store of
+       the context waited for its data.
+     - Moderate, target
+     - The memory-order queue has 32 entries in both builds, loads and
+       stores have walkers of their own, and ``make throughput`` prints
+       each queue's idle FMA cycles while it is full.
+     - ``make throughput``, not run on this RTL.

@@ -39,8 +39,27 @@ Builds
 
 The build is chosen by the file list: ``rtl/sph_vpu_small.f`` defines
 ``SPH_BUILD_SMALL`` before the package. Both builds have 4 rows per vector
-register, 16 RS entries per bank, a ROB of 32 micro-ops and an instruction
-queue of 16 per context.
+register, 16 RS entries per bank, a ROB of 32 micro-ops, an instruction
+queue of 16 and a memory-order queue of 32 entries per context.
+
+Queue budgets
+~~~~~~~~~~~~~
+
+``make throughput`` prints one row for each per-context queue and pool of
+the throughput loop (context 0): the instruction queue, the memory-order
+queue, the ROB, the store data buffer, RS entries and read and write
+trackers. Each row gives the average number held, the context's limit, the
+cycles in which the queue or pool was full, and the cycles in which the FMA
+pipes sat idle while it was full, counted in whole lane groups. RS entries
+are averaged over the banks and trackers over the ports, and either counts
+as full when one bank or port is. Read trackers count as full at the
+early-load limit, 9 below the minimum plus the cap, because an early request
+never takes the last 8 trackers of the minimum. A full queue whose idle FMA
+cycles are near zero is a symptom of decode running ahead, not a cause.
+
+The figures of this release's RTL have not been measured yet, because the
+large testbench was not built after the memory-order queue's walkers were
+split.
 
 Physical registers ``40c`` to ``40c+39`` are context ``c``'s private
 registers, and ``SharedBase`` (``40 x NumCtx``) to ``SharedBase+31`` are
@@ -588,6 +607,17 @@ returned an error. A sorter group is counted under the row of its first
 element until its last line has been sent. A unit-stride line that spans two
 micro-ops is requested once for each of them and counted in both. The walker
 posts a row when its count is zero.
+
+Each memory-order queue has two walkers. The load walker takes loads and
+fences in program order and posts rows, and the store walker takes stores in
+program order and reports each store micro-op once its data is in the store
+data buffer. A load is therefore posted while an older store of its context
+still waits for data, which may come from an FMA that waits for that load.
+The load walker posts row 0 of a micro-op in the cycle it takes the
+micro-op, so a micro-op whose lines have returned takes one cycle a row. The
+LSQ sends one report a cycle, chosen round robin among contexts, and a
+context's report carries a store completion beside a load post of row 0, 1
+or 2, which completes nothing.
 
 A read bus error marks the lowest active element of its line. Every line that
 holds an element at or below a posted row has returned by the time of the
