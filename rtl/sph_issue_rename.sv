@@ -364,6 +364,7 @@ module sph_issue_rename
     alloc_d = '0;
     alloc_d.valid = 1'b1;
     alloc_d.ctx = sel_ctx;
+    alloc_d.epoch = ctu_all_epoch_i[sel_ctx];
     alloc_d.first = sel.first;
     alloc_d.last = sel.last;
     alloc_d.tag = sel.tag;

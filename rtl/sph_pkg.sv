@@ -467,6 +467,7 @@ package sph_pkg;
   typedef struct packed {
     logic valid;
     ctx_t ctx;
+    epoch_t epoch;
     logic first;
     logic last;
     logic [CoreTagW-1:0] tag;
