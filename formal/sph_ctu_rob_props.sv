@@ -52,7 +52,7 @@ module sph_ctu_rob_props
 
   assign flush_en = rob_ctu_flush_o.valid && ctu_rob_flush_grant_i;
   assign in_flight = issue_rob_alloc_i.valid && (issue_rob_alloc_i.ctx == ctx_i);
-  assign alloc_hit = in_flight && !flush_en;
+  assign alloc_hit = in_flight && !flush_en && (issue_rob_alloc_i.epoch == rob_all_epoch_o);
   assign fault_hit = lsq_rob_done_i.valid && lsq_rob_done_i.fault &&
       (lsq_rob_done_i.ctx == ctx_i) && (lsq_rob_done_i.epoch == rob_all_epoch_o);
   assign head_entry = entry_q[head_q];

@@ -64,10 +64,36 @@ module sph_ctu
     );
   end
 
-  // Older epochs still in flight, per context
+  // Register the older epochs still in flight, per context
+  // The units raise these from their own flush stage, so a context's flush shows here two
+  // cycles after the CTU takes it. Its traps wait out those two cycles.
+  logic [NumCtx-1:0] stale_any;
+  logic [NumCtx-1:0] stale_q;
+  logic [NumCtx-1:0] flushed;
+  logic [NumCtx-1:0][1:0] settle_q;
+
   always_comb begin
-    unit_stale = lsq_ctu_stale_i | xlu_ctu_stale_i;
-    for (int g = 0; g < NumLg; g++) unit_stale |= lg_ctu_stale_i[g];
+    stale_any = lsq_ctu_stale_i | xlu_ctu_stale_i;
+    for (int g = 0; g < NumLg; g++) stale_any |= lg_ctu_stale_i[g];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q  <= '0;
+      settle_q <= '0;
+    end else begin
+      stale_q <= stale_any;
+      for (int c = 0; c < NumCtx; c++) begin
+        settle_q[c] <= {settle_q[c][0], flushed[c]};
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      flushed[c]    = ctu_all_flush_o.valid && (ctu_all_flush_o.ctx == ctx_t'(c));
+      unit_stale[c] = stale_q[c] || (settle_q[c] != '0);
+    end
   end
 
   // Grant one flush per cycle

@@ -138,7 +138,7 @@ module sph_ctu_rob
 
   // Accept allocations
   assign in_flight = issue_rob_alloc_i.valid && (issue_rob_alloc_i.ctx == ctx_i);
-  assign alloc_en  = in_flight && !flush_en;
+  assign alloc_en  = in_flight && !flush_en && (issue_rob_alloc_i.epoch == epoch_q);
 
   always_comb begin
     info_new = '{

@@ -56,6 +56,22 @@ module sph_vpu
   epoch_t [NumCtx-1:0] ctu_all_epoch;
   logic [NumCtx-1:0][ElemOpsW-1:0] ctu_cfg_elem_ops;
 
+  // Flush, epochs and commits at each receiving unit
+  flush_t issue_flush;
+  epoch_t [NumCtx-1:0] issue_epoch;
+  commit_t [NumCtx-1:0] issue_commit;
+  flush_t [NumLg-1:0] rs_flush;
+  epoch_t [NumLg-1:0][NumCtx-1:0] rs_epoch;
+  flush_t [NumLg-1:0] lg_flush;
+  epoch_t [NumLg-1:0][NumCtx-1:0] lg_epoch;
+  flush_t xlu_flush;
+  epoch_t [NumCtx-1:0] xlu_epoch;
+  flush_t isc_flush;
+  epoch_t [NumCtx-1:0] isc_epoch;
+  flush_t lsq_flush;
+  epoch_t [NumCtx-1:0] lsq_epoch;
+  commit_t [NumCtx-1:0] lsq_commit;
+
   // Rename and dispatch
   rob_alloc_t issue_ctu_alloc;
   uop_t issue_all_uop;
@@ -123,6 +139,22 @@ module sph_vpu
   isc_out_t isc_lsq;
   logic lsq_isc_ready;
 
+  sph_flush_stage u_issue_flush_stage (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .ctu_flush_i (ctu_all_flush),
+      .ctu_epoch_i (ctu_all_epoch),
+      .unit_flush_o(issue_flush),
+      .unit_epoch_o(issue_epoch)
+  );
+
+  sph_commit_stage u_issue_commit_stage (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ctu_commit_i (ctu_all_commit),
+      .unit_commit_o(issue_commit)
+  );
+
   sph_issue u_issue (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
@@ -136,9 +168,9 @@ module sph_vpu
       .ctu_issue_rob_tail_i  (ctu_issue_rob_tail),
       .ctu_issue_rob_full_i  (ctu_issue_rob_full),
       .issue_ctu_alloc_o     (issue_ctu_alloc),
-      .ctu_all_commit_i      (ctu_all_commit),
-      .ctu_all_flush_i       (ctu_all_flush),
-      .ctu_all_epoch_i       (ctu_all_epoch),
+      .ctu_all_commit_i      (issue_commit),
+      .ctu_all_flush_i       (issue_flush),
+      .ctu_all_epoch_i       (issue_epoch),
       .issue_all_uop_o       (issue_all_uop),
       .issue_rs_valid_o      (issue_rs_valid),
       .rs_issue_ready_i      (rs_issue_ready),
@@ -160,13 +192,22 @@ module sph_vpu
   );
 
   for (genvar g = 0; g < NumLg; g++) begin : gen_lg
+    sph_flush_stage u_rs_flush_stage (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .ctu_flush_i (ctu_all_flush),
+        .ctu_epoch_i (ctu_all_epoch),
+        .unit_flush_o(rs_flush[g]),
+        .unit_epoch_o(rs_epoch[g])
+    );
+
     sph_rs_bank u_rs_bank (
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
         .lg_id_i           (lg_id_t'(g)),
         .cfg_all_ctx_i     (cfg_all_ctx),
-        .ctu_all_flush_i   (ctu_all_flush),
-        .ctu_all_epoch_i   (ctu_all_epoch),
+        .ctu_all_flush_i   (rs_flush[g]),
+        .ctu_all_epoch_i   (rs_epoch[g]),
         .issue_rs_valid_i  (issue_rs_valid),
         .issue_all_uop_i   (issue_all_uop),
         .rs_issue_ready_o  (rs_issue_ready[g]),
@@ -185,12 +226,21 @@ module sph_vpu
         .lg_rs_load_ready_i(lg_rs_load_ready[g])
     );
 
+    sph_flush_stage u_lg_flush_stage (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .ctu_flush_i (ctu_all_flush),
+        .ctu_epoch_i (ctu_all_epoch),
+        .unit_flush_o(lg_flush[g]),
+        .unit_epoch_o(lg_epoch[g])
+    );
+
     sph_lane_group u_lane_group (
         .clk_i               (clk_i),
         .rst_ni              (rst_ni),
         .lg_id_i             (lg_id_t'(g)),
-        .ctu_all_flush_i     (ctu_all_flush),
-        .ctu_all_epoch_i     (ctu_all_epoch),
+        .ctu_all_flush_i     (lg_flush[g]),
+        .ctu_all_epoch_i     (lg_epoch[g]),
         .issue_lg_alloc_i    (issue_lg_alloc),
         .rs_lg_op_i          (rs_lg_op[g]),
         .lg_rs_op_ready_o    (lg_rs_op_ready[g]),
@@ -215,12 +265,21 @@ module sph_vpu
     );
   end
 
+  sph_flush_stage u_xlu_flush_stage (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .ctu_flush_i (ctu_all_flush),
+      .ctu_epoch_i (ctu_all_epoch),
+      .unit_flush_o(xlu_flush),
+      .unit_epoch_o(xlu_epoch)
+  );
+
   sph_xlu u_xlu (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .cfg_all_ctx_i       (cfg_all_ctx),
-      .ctu_all_flush_i     (ctu_all_flush),
-      .ctu_all_epoch_i     (ctu_all_epoch),
+      .ctu_all_flush_i     (xlu_flush),
+      .ctu_all_epoch_i     (xlu_epoch),
       .issue_xlu_valid_i   (issue_xlu_valid),
       .issue_all_uop_i     (issue_all_uop),
       .xlu_issue_ready_o   (xlu_issue_ready),
@@ -237,11 +296,20 @@ module sph_vpu
       .xlu_ctu_stale_o     (xlu_ctu_stale)
   );
 
+  sph_flush_stage u_isc_flush_stage (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .ctu_flush_i (ctu_all_flush),
+      .ctu_epoch_i (ctu_all_epoch),
+      .unit_flush_o(isc_flush),
+      .unit_epoch_o(isc_epoch)
+  );
+
   sph_isc u_isc (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .ctu_all_flush_i(ctu_all_flush),
-      .ctu_all_epoch_i(ctu_all_epoch),
+      .ctu_all_flush_i(isc_flush),
+      .ctu_all_epoch_i(isc_epoch),
       .lsq_isc_valid_i(lsq_isc_valid),
       .lsq_isc_i      (lsq_isc),
       .isc_lsq_ready_o(isc_lsq_ready),
@@ -250,13 +318,29 @@ module sph_vpu
       .lsq_isc_ready_i(lsq_isc_ready)
   );
 
+  sph_flush_stage u_lsq_flush_stage (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .ctu_flush_i (ctu_all_flush),
+      .ctu_epoch_i (ctu_all_epoch),
+      .unit_flush_o(lsq_flush),
+      .unit_epoch_o(lsq_epoch)
+  );
+
+  sph_commit_stage u_lsq_commit_stage (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ctu_commit_i (ctu_all_commit),
+      .unit_commit_o(lsq_commit)
+  );
+
   sph_lsq u_lsq (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .cfg_all_ctx_i         (cfg_all_ctx),
-      .ctu_all_flush_i       (ctu_all_flush),
-      .ctu_all_epoch_i       (ctu_all_epoch),
-      .ctu_all_commit_i      (ctu_all_commit),
+      .ctu_all_flush_i       (lsq_flush),
+      .ctu_all_epoch_i       (lsq_epoch),
+      .ctu_all_commit_i      (lsq_commit),
       .issue_lsq_desc_valid_i(issue_lsq_desc_valid),
       .issue_lsq_desc_i      (issue_lsq_desc),
       .lsq_issue_desc_ready_o(lsq_issue_desc_ready),

@@ -1,5 +1,7 @@
 +define+SPH_BUILD_SMALL
 rtl/sph_pkg.sv
+rtl/sph_flush_stage.sv
+rtl/sph_commit_stage.sv
 rtl/sph_wdrr_arb.sv
 rtl/sph_issue_pkg.sv
 rtl/sph_issue_decode.sv

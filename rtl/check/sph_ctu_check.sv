@@ -68,7 +68,7 @@ module sph_ctu_check
       in_flight[c] = issue_ctu_alloc_i.valid && (issue_ctu_alloc_i.ctx == ctx_t'(c));
       flush_hit[c] = ctu_all_flush_o.valid && (ctu_all_flush_o.ctx == ctx_t'(c));
       alloc_hit[c] = issue_ctu_alloc_i.valid && (issue_ctu_alloc_i.ctx == ctx_t'(c)) &&
-          !flush_hit[c];
+          !flush_hit[c] && (issue_ctu_alloc_i.epoch == ctu_all_epoch_o[c]);
       fault_hit[c] = lsq_ctu_done_i.valid && lsq_ctu_done_i.fault &&
           (lsq_ctu_done_i.ctx == ctx_t'(c)) && (lsq_ctu_done_i.epoch == ctu_all_epoch_o[c]);
       fault_commit[c] = ctu_all_commit_o[c].valid && fault_q[c][head_q[c]];
