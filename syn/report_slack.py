@@ -18,6 +18,18 @@ UNITS = {
 }
 PORTS = "(ports)"
 
+# Boundary registers that sph_vpu places at a unit's inputs count as part of that unit
+STAGES = {
+    "u_issue_flush_stage": "u_issue",
+    "u_issue_commit_stage": "u_issue",
+    "u_rs_flush_stage": "u_rs_bank",
+    "u_lg_flush_stage": "u_lane_group",
+    "u_xlu_flush_stage": "u_xlu",
+    "u_isc_flush_stage": "u_isc",
+    "u_lsq_flush_stage": "u_lsq",
+    "u_lsq_commit_stage": "u_lsq",
+}
+
 ENDPOINT_LINE = re.compile(r"^Endpoint ([^,\s]+), slack ([^,\s]+)(?:, from ([^,\s]+))?")
 START_LINE = re.compile(r"^Startpoint ([^,\s]+)")
 BIT_INDEX = re.compile(r"\[\d+\]")
@@ -33,8 +45,8 @@ def unit_of(name, module):
     first = name.split(".")[0].split("/")[0]
     if first.startswith("gen_lg["):
         second = name.split(".")[1].split("/")[0]
-        return f"gen_lg[*].{second}"
-    return first
+        return f"gen_lg[*].{STAGES.get(second, second)}"
+    return STAGES.get(first, first)
 
 
 def read_endpoints(path, module):
