@@ -202,7 +202,8 @@ module sph_issue_check
   end
 
   for (genvar c = 0; c < NumCtx; c++) begin : gen_core
-    assert property ((core_issue_valid_i[c] && !issue_core_ready_i[c] && !trap_wait_q[c]) |=>
+    assert property ((core_issue_valid_i[c] && !issue_core_ready_i[c] && !trap_wait_q[c] &&
+                      !(flush_i.valid && (flush_i.ctx == ctx_t'(c)))) |=>
                      (core_issue_valid_i[c] && $stable(
         core_issue_i[c]
     )))
