@@ -292,7 +292,9 @@ module sph_lsq_drain_post
   // Offer queues, filled in program order
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      queue_q <= '0;
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int k = 0; k < OfferDepth; k++) queue_q[p][k] <= '0;
+      end
       queue_valid_q <= '0;
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
