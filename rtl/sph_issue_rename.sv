@@ -86,6 +86,19 @@ module sph_issue_rename
     return idx;
   endfunction
 
+  // Step a count by one either way
+  // Both neighbours come from the count alone, so the late grant only selects among them.
+  function automatic logic [SharedCntW-1:0] step_count(logic [SharedCntW-1:0] count, logic up,
+                                                       logic down);
+    logic [SharedCntW-1:0] count_up;
+    logic [SharedCntW-1:0] count_down;
+    count_up   = count + SharedCntW'(1);
+    count_down = count - SharedCntW'(1);
+    if (up && !down) return count_up;
+    if (down && !up) return count_down;
+    return count;
+  endfunction
+
   // Speculative and committed maps
   rat_t [NumCtx-1:0] rat_q;
   rat_t [NumCtx-1:0] rat_d;
@@ -195,9 +208,14 @@ module sph_issue_rename
       end
 
       // Store data slots, one more for each register of indices
+      // The need is decoded from the micro-op flops ahead of the late credit, and each credit
+      // threshold is a single gate.
       sdb_need[c] = 3'd1;
       if (crack_i[c].idx_valid) sdb_need[c] = (crack_i[c].idx_rows > 4'(RowsPerReg)) ? 3'd3 : 3'd2;
-      sdb_ok[c] = !crack_i[c].store || (lsq_issue_sdb_credit_i[c] >= sdb_need[c]);
+      sdb_ok[c] = !crack_i[c].store || ((sdb_need[c] == 3'd1) && (lsq_issue_sdb_credit_i[c] != '0))
+          || ((sdb_need[c] == 3'd2) && (lsq_issue_sdb_credit_i[c][2:1] != '0))
+          || ((sdb_need[c] == 3'd3) && ((lsq_issue_sdb_credit_i[c] == 3'd3)
+          || lsq_issue_sdb_credit_i[c][2]));
       sdb_shared[c] = crack_i[c].store && lsq_issue_sdb_shared_i[c];
       sdb_wait[c] = crack_i[c].store && lsq_issue_sdb_wait_i[c];
 
@@ -223,6 +241,9 @@ module sph_issue_rename
   logic [NumCtx-1:0] preg_claim;
   logic [NumCtx-1:0] rs_claim;
   logic [NumCtx-1:0] sdb_claim;
+  logic [NumCtx-1:0] outranked_preg;
+  logic [NumCtx-1:0] outranked_rs;
+  logic [NumCtx-1:0] outranked_sdb;
   logic [NumCtx-1:0] outranked;
   logic [NumCtx-1:0] arb_req;
   logic [NumCtx-1:0] arb_wait;
@@ -238,21 +259,31 @@ module sph_issue_rename
     end
   end
 
+  // Find the claims that outrank each context from flops alone
+  // The late RS and slot inputs then meet them in the last gates before the arbiter.
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      outranked[c] = 1'b0;
+      outranked_preg[c] = 1'b0;
+      outranked_rs[c]   = 1'b0;
+      outranked_sdb[c]  = 1'b0;
       for (int w = 0; w < NumCtx; w++) begin
-        if ((w != c) && (arb_credit[w] > arb_credit[c]) &&
-            ((preg_claim_q[w] && preg_shared[c]) || (rs_claim_q[w] && rs_shared[c]) ||
-             (sdb_claim_q[w] && sdb_shared[c]))) begin
-          outranked[c] = 1'b1;
+        if ((w != c) && (arb_credit[w] > arb_credit[c])) begin
+          outranked_preg[c] = outranked_preg[c] || preg_claim_q[w];
+          outranked_rs[c]   = outranked_rs[c] || rs_claim_q[w];
+          outranked_sdb[c]  = outranked_sdb[c] || sdb_claim_q[w];
         end
       end
+      outranked[c] = (outranked_preg[c] && preg_shared[c]) ||
+          (outranked_rs[c] && rs_shared[c]) || (outranked_sdb[c] && sdb_shared[c]);
       arb_req[c] = candidate[c] && own_ok[c] && preg_ok[c] && rs_ok[c] && sdb_ok[c] &&
           !outranked[c];
-      arb_wait[c] = shared_only[c] && !arb_req[c];
     end
   end
+
+  // Mark requesters as waiting too
+  // The arbiter reads the wait only beside the request, and leaving the request out of it
+  // keeps the wait off the late resource inputs.
+  assign arb_wait = shared_only;
 
   // Pick one context by weighted deficit
   logic [NumCtx-1:0][2:0] arb_cost;
@@ -598,8 +629,7 @@ module sph_issue_rename
       end
       priv_free_d[c] = (priv_free_q[c] & ~alloc_priv[c]) | commit_old_priv[c];
       own_shared_d[c] = (own_shared_q[c] | alloc_shared[c]) & ~commit_old_shared[c];
-      shared_count_d[c] = shared_count_q[c] + SharedCntW'(|alloc_shared[c]) -
-          SharedCntW'(|commit_old_shared[c]);
+      shared_count_d[c] = step_count(shared_count_q[c], |alloc_shared[c], |commit_old_shared[c]);
       shared_set = shared_set | commit_old_shared[c];
 
       // Rebuild from the committed state, this cycle's commit included
