@@ -212,7 +212,8 @@ Second review
      - Rename moves architectural state from shared registers into free
        private registers of the same context with copy micro-ops, also
        while the context is idle, and returns the shared registers.
-     - Not covered yet.
+     - ``iso_shared_return``, and ``make throughput`` with
+       ``shared_holders``.
 
 Third review
 ------------

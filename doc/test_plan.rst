@@ -656,6 +656,17 @@ every response, register and memory byte.
        every context is stored and compared at the end, so a register read
        by two owners shows as wrong data, and a register never returned
        shows as a hang under the watchdog.
+   * - ``iso_shared_return``
+     - Every other context loads three LMUL 8 groups within one memory
+       latency of 300 cycles, so the last two groups are renamed onto shared
+       registers and stay there as architectural state, and then goes idle.
+       The test fails unless the idle contexts committed more shared
+       registers than the pool can spare beside context 0's cap of 24, and
+       then holds no shared register within 20,000 cycles. Context 0 then
+       renames four LMUL 8 loads at once and must hold exactly its cap of
+       shared registers. Every register of every context is stored and
+       compared at the end, so a copy micro-op that moved the wrong data
+       shows as wrong data.
    * - ``iso_flush_beside_chain``
      - Contexts 1 to 3 run vle64 followed by a vfmacc.vv that chains on the
        load rows, at LMUL 8. Context 0 runs the same chain with younger work
@@ -730,9 +741,6 @@ Planned tests
    * - Isolation
      - A context's FP32 vfredosum beside another context's masked LMUL 8
        vadd.vv, whose latency is checked against the stated bound
-   * - Isolation
-     - Three contexts leave the shared register pool full of architectural
-       state and go idle, and a fourth runs the throughput loop
 
 Targets
 -------
@@ -773,7 +781,11 @@ completion responses: the window runs from the response of the 16th
 vfmacc.vv to that of the 112th, so it holds 96 x 512 FMAs, and the figure is
 that count over the window's cycles. The other contexts are disabled.
 ``make throughput`` then repeats the run with them enabled and idle, where
-they keep their minimums, and reports it without a target.
+they keep their minimums, and reports it without a target. A third run
+(``shared_holders``) first lets every other context load three LMUL 8
+groups, which leaves shared registers holding its architectural state, and
+go idle. Context 0 starts once those registers have been returned or after
+20,000 cycles, and the figure is reported without a target.
 
 Probes bound into the units (``dv/tests/sph_perf_probe.sv``) count, over the
 same window, what each stage waits on: rename stalls by cause, instruction

@@ -100,6 +100,27 @@ module sph_iso_rob_probe
 
 endmodule
 
+// Shared physical registers held per context, in flight and committed
+module sph_iso_shared_probe
+  import sph_pkg::*;
+#(
+    parameter int CountW = 6
+) (
+    input logic                          clk_i,
+    input logic [NumCtx-1:0][CountW-1:0] held_i,
+    input logic [NumCtx-1:0][CountW-1:0] committed_i
+);
+
+  always @(posedge clk_i)
+    for (int c = 0; c < NumCtx; c++) begin
+      sph_tests_iso_pkg::probe_shared_held[c] = int'(held_i[c]);
+      sph_tests_iso_pkg::probe_shared_committed[c] = int'(committed_i[c]);
+      if (int'(held_i[c]) > sph_tests_iso_pkg::probe_shared_peak[c])
+        sph_tests_iso_pkg::probe_shared_peak[c] = int'(held_i[c]);
+    end
+
+endmodule
+
 bind sph_issue_rename sph_iso_rename_probe u_iso_rename_probe (
     .clk_i      (clk_i),
     .candidate_i(candidate),
@@ -111,7 +132,7 @@ bind sph_issue_rename sph_iso_rename_probe u_iso_rename_probe (
     .preg_ok_i  (preg_ok),
     .sdb_ok_i   (sdb_ok),
     .outranked_i(outranked),
-    .wait_i     (arb_wait)
+    .wait_i     (arb_wait & ~arb_req)
 );
 
 bind sph_issue_ctx sph_iso_issue_probe u_iso_issue_probe (
@@ -235,4 +256,12 @@ endmodule
 bind sph_xlu sph_iso_xlu_probe u_iso_xlu_probe (
     .clk_i  (clk_i),
     .stale_i(xlu_ctu_stale_o)
+);
+
+bind sph_issue_rename sph_iso_shared_probe #(
+    .CountW(SharedCntW)
+) u_iso_shared_probe (
+    .clk_i      (clk_i),
+    .held_i     (shared_count_q),
+    .committed_i(commit_shared_count_q)
 );

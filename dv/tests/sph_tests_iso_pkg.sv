@@ -54,6 +54,9 @@ package sph_tests_iso_pkg;
   longint unsigned probe_drain_state[NumCtx][32];
   longint unsigned probe_tracker_sum[NumCtx];
   longint unsigned probe_tracker_wait[NumCtx];
+  int probe_shared_held[NumCtx];
+  int probe_shared_committed[NumCtx];
+  int probe_shared_peak[NumCtx];
 
   function automatic void probe_rename(int ctx, probe_e cause);
     if (!probe_counting) return;
@@ -324,6 +327,18 @@ package sph_tests_iso_pkg;
       iterations[ctx]++;
     endfunction
 
+    // Load LMUL 8 groups within one memory latency
+    // Once the context's spare private registers are taken, the later groups are renamed onto
+    // shared registers and keep them as architectural state when they commit.
+    function void add_load_groups(int ctx, int groups[$]);
+      longint unsigned base = ctx_base(ctx);
+      add(ctx, rvv::vsetvli(5, 10, 64, 8), vlmax(64, 8));
+      foreach (groups[i]) begin
+        preload_moderate(src_buffer(ctx, i, 64), 64, vlmax(64, 8));
+        add(ctx, rvv::vle(64, groups[i], 11), src_buffer(ctx, i, 64));
+      end
+    endfunction
+
     // Keep every fed context's queue ahead of its issue
     task feed();
       forever begin
@@ -395,6 +410,7 @@ package sph_tests_iso_pkg;
   class sph_test_perf_throughput extends sph_test_iso_base;
     string label = "throughput";
     bit check = 1;
+    bit holders = 0;
     int warm = 16;
     int window = 96;
     int fma_index[$];
@@ -415,6 +431,19 @@ package sph_tests_iso_pkg;
         label = $sformatf("throughput, %0d idle contexts enabled", NumCtx - 1);
         check = 0;
       end
+
+      // The other contexts leave state in shared registers and go idle before the loop starts
+      if ($test$plusargs("shared_holders")) begin
+        holders = 1;
+        for (int c = 1; c < NumCtx; c++) begin
+          use_ctx(c, ctx_base(c), ctx_base(c) + WinSize);
+          eager_core(c);
+          add_load_groups(c, '{8, 16, 24});
+        end
+        label = $sformatf("throughput after %0d contexts left shared registers and went idle",
+                          NumCtx - 1);
+        check = 0;
+      end
       for (int i = 0; i < warm + window + 8; i++) begin
         fma_index.push_back(cores[0].prog.size() + 1);
         add_iteration(0);
@@ -424,6 +453,25 @@ package sph_tests_iso_pkg;
           $sformatf(
           "throughput loop: %0d iterations of %0d elements", warm + window + 8, vlmax(64, 8)));
     endfunction
+
+    // Start context 0 once the others are idle and their shared registers are back
+    task start_after_holders();
+      int waited = 0;
+      int held = 0;
+      for (int c = 1; c < NumCtx; c++) cores[c].go = 1;
+      for (int c = 1; c < NumCtx; c++) while (!cores[c].done()) @(posedge vif.clk);
+      for (int c = 1; c < NumCtx; c++) held += probe_shared_held[c];
+      sph_tb_log::info($sformatf("idle contexts hold %0d shared registers", held));
+      while (held != 0 && waited < 20000) begin
+        @(posedge vif.clk);
+        waited++;
+        held = 0;
+        for (int c = 1; c < NumCtx; c++) held += probe_shared_held[c];
+      end
+      sph_tb_log::info($sformatf(
+                       "idle contexts hold %0d shared registers after %0d cycles", held, waited));
+      cores[0].go = 1;
+    endtask
 
     // Count the stage probes between the window's two FMA responses
     task probe_window();
@@ -442,7 +490,11 @@ package sph_tests_iso_pkg;
       bit [31:0] memory_stalls;
       real rate;
       real target = 0.85 * real'(NumLanes);
-      start_cores();
+      if (holders) begin
+        start_after_holders();
+      end else begin
+        start_cores();
+      end
       fork
         probe_window();
       join_none
@@ -1119,6 +1171,92 @@ package sph_tests_iso_pkg;
         apb.read(ctx_reg(c, RegDstall), stall);
         sph_tb_log::info($sformatf("context %0d: %0d dispatch stall cycles", c, stall));
       end
+    endtask
+  endclass
+
+  // The other contexts leave architectural state in shared registers and go idle, then context 0
+  // renames destinations from the shared pool up to its cap
+  class sph_test_iso_shared_return extends sph_test_iso_base;
+    int cap = 24;
+    int return_limit = 20000;
+    int leftover = 0;
+
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    virtual function void build();
+      watchdog.limit = 400000;
+      fixed_memory(300);
+      for (int c = 0; c < NumCtx; c++) begin
+        use_ctx(c, ctx_base(c), ctx_base(c) + WinSize);
+        eager_core(c);
+        if (c != 0) add_load_groups(c, '{8, 16, 24});
+      end
+    endfunction
+
+    function int others_held(bit committed);
+      int total = 0;
+      for (int c = 1; c < NumCtx; c++)
+      total += committed ? probe_shared_committed[c] : probe_shared_held[c];
+      return total;
+    endfunction
+
+    virtual task body();
+      int waited = 0;
+      int peak_committed = 0;
+      apb.write(ctx_reg(0, RegPreg), 32'(cap));
+      apb.check(ctx_reg(0, RegPreg), 32'(cap), 32'h3F);
+      start_cores();
+
+      // Let the other contexts finish and go idle
+      while (!cores_done()) begin
+        @(posedge vif.clk);
+        if (others_held(1) > peak_committed) peak_committed = others_held(1);
+      end
+      sph_tb_log::info($sformatf(
+                       "idle contexts hold %0d shared registers, at most %0d committed",
+                       others_held(
+                           0
+                       ),
+                       peak_committed
+                       ));
+      if (peak_committed <= NumSharedRegs - cap)
+        sph_tb_log::fail($sformatf(
+                         "the other contexts committed only %0d shared registers, too few to test",
+                         peak_committed
+                         ));
+
+      // Wait for the copies to return every shared register
+      while (others_held(
+          0
+      ) != 0 && waited < return_limit) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      leftover = others_held(0);
+      sph_tb_log::info(
+          $sformatf(
+          "%0d shared registers still held by idle contexts after %0d cycles", leftover, waited));
+      if (leftover != 0)
+        sph_tb_log::fail(
+            $sformatf(
+            "idle contexts kept %0d shared registers for %0d cycles", leftover, return_limit));
+
+      // Rename four LMUL 8 loads at once in context 0, then check every context's registers
+      probe_shared_peak[0] = 0;
+      add_load_groups(0, '{8, 16, 24, 0});
+      for (int c = 0; c < NumCtx; c++) add_dump(c, ctx_base(c) + WinSize - dump_bytes());
+      wait_cores();
+      sph_tb_log::info(
+          $sformatf(
+          "context 0 held at most %0d shared registers, cap %0d", probe_shared_peak[0], cap));
+      if (probe_shared_peak[0] != cap)
+        sph_tb_log::fail($sformatf(
+                         "context 0 held at most %0d shared registers, below its cap of %0d",
+                         probe_shared_peak[0],
+                         cap
+                         ));
     endtask
   endclass
 
@@ -1919,6 +2057,7 @@ package sph_tests_iso_pkg;
     sph_test_perf_isolation isolation;
     sph_test_iso_min_share min_share;
     sph_test_iso_reg_owner reg_owner;
+    sph_test_iso_shared_return shared_return;
     sph_test_iso_flush_chain flush_chain;
     sph_test_iso_flush_drain flush_drain;
     sph_test_iso_reset_load reset_load;
@@ -1961,6 +2100,10 @@ package sph_tests_iso_pkg;
       "iso_reg_owner": begin
         reg_owner = new(name, vif);
         return reg_owner;
+      end
+      "iso_shared_return": begin
+        shared_return = new(name, vif);
+        return shared_return;
       end
       "iso_flush_beside_chain": begin
         flush_chain = new(name, vif);
