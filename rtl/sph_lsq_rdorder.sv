@@ -27,7 +27,6 @@ module sph_lsq_rdorder
     output rd_trk_t  [NumCtx-1:0]      cand_trk_o,
     output rd_trk_t  [NumCtx-1:0]      cand_id_o,
     output logic     [NumCtx-1:0][1:0] cand_beat_o,
-    output logic     [NumCtx-1:0][1:0] cand_beats_m1_o,
     output moq_idx_t [NumCtx-1:0]      cand_moq_o,
     output uop_idx_t [NumCtx-1:0]      cand_uop_o
 );
@@ -137,7 +136,6 @@ module sph_lsq_rdorder
   assign cand_trk_o = cand_trk_q;
   assign cand_id_o = cand_id_q;
   assign cand_beat_o = cand_beat_q;
-  assign cand_beats_m1_o = cand_beats_m1_q;
   assign cand_moq_o = cand_moq_q;
   assign cand_uop_o = cand_uop_q;
 

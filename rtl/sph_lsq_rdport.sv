@@ -270,7 +270,6 @@ module sph_lsq_rdport
   rd_trk_t [NumCtx-1:0] cand_trk;
   rd_trk_t [NumCtx-1:0] cand_id;
   logic [NumCtx-1:0][1:0] cand_beat;
-  logic [NumCtx-1:0][1:0] cand_beats_m1;
   moq_idx_t [NumCtx-1:0] cand_moq;
   uop_idx_t [NumCtx-1:0] cand_uop;
 
@@ -590,7 +589,6 @@ module sph_lsq_rdport
       .cand_trk_o     (cand_trk),
       .cand_id_o      (cand_id),
       .cand_beat_o    (cand_beat),
-      .cand_beats_m1_o(cand_beats_m1),
       .cand_moq_o     (cand_moq),
       .cand_uop_o     (cand_uop)
   );
