@@ -382,6 +382,160 @@ Arithmetic and program tests
    * - ``prog_all``
      - The four programs replayed together, one per context
 
+Program tests and vfredusum
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A program test compares its stores and scalar results with Spike's trace,
+and Spike adds ``vfredusum`` in element order, which is not the order of the
+cross-lane unit. You can trust such a test only where no expected value comes
+from a ``vfredusum``. The table gives, for each program, the reductions its
+source (``dv/tests/cases/rvv``) and both traces contain.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - FP reductions in the program
+     - Expected values from a ``vfredusum``
+   * - ``prog_spmv_csr``
+     - ``vfredosum.vs`` of each row's products, 40 in each trace
+     - None. The row sums are ordered sums, which Spike adds in the same
+       element order as the block
+   * - ``prog_spmv_ell``
+     - None. Rows are summed by ``vfmacc.vv`` across columns
+     - None
+   * - ``prog_sptrsv``
+     - ``vfredosum.vs`` of each row's products, 28 in each trace
+     - None, as for ``prog_spmv_csr``
+   * - ``prog_histogram``
+     - None. The program counts with integer gathers and scatters
+     - None
+   * - ``prog_all``
+     - The four programs above, one per context
+     - None
+
+No program takes an expected value from a ``vfredusum``, so none relies on
+the reference model's tree order or on data that are exact under any order.
+A program that uses ``vfredusum`` must take that value from the reference
+model (``fred_random`` checks the model's order against the block) or use
+data whose sums are exact in any order, and it must be added to this table.
+
+Reduction, counter and review tests
+-----------------------------------
+
+These tests run from ``dv/tests/list_review.txt``. Every response, register
+and memory byte is predicted by the reference model. The unordered FP
+reductions follow the tree order of the microarchitecture guide (section
+"Unordered FP reductions"), which the model reproduces bit for bit with the
+flags of every ``op``. C1 to C4 name the findings of the review of the
+changes after the first complete landing (the sorter's entry rule, the
+streaming store drain, the flush through boundary registers and a commit
+meeting its own flush).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``fred_random``
+     - ``vfredusum.vs``, ``vfredmin.vs`` and ``vfredmax.vs`` at SEW 32 and
+       64 and LMUL 1 to 8, masked and not, each read back by ``vfmv.f.s``,
+       with random vl (VLMAX, 1 to 3 and 0 among them), every rounding mode
+       and scalars from any of eight registers. The sources are drawn in four
+       kinds: moderate values, values of three magnitudes 60 binades apart
+       (28 at SEW 32) so that the grouping changes the sum, values of which
+       30% are zeros, infinities, quiet and signaling NaNs, subnormals and
+       extremes, and values of which 60% are subnormal. The masks are all
+       set, all clear, random and sparse, so rounds without an active
+       element return the scalar unchanged. Seeds 1 to 3
+   * - ``fred_two_ctx``
+     - Contexts 0 and 1 run the reductions of ``fred_random`` while context
+       2 runs six ``vfredosum.vs`` at LMUL 8 that started first. On the small
+       build context 0 reduces and context 1 alternates ordered and
+       unordered sums. Seeds 1 and 2
+   * - ``merge_elemops``
+     - Six merges (``vmerge.vvm`` with vd apart, on vs1 and on vs2,
+       ``vmerge.vxm``, ``vmerge.vim`` and ``vfmerge.vfm``) at SEW 32 and 64
+       and LMUL 1 to 8 with vl below and at VLMAX. ELEMOPS is read over APB
+       before and after each set, and its increase must be the body of each
+       merge counted once, as the model counts it
+   * - ``whole_store_bytes``
+     - ``vs1r.v``, ``vs2r.v``, ``vs4r.v`` and ``vs8r.v`` whose window bound
+       lies 1, 2 or 3 bytes past a word boundary. Each must trap with vstart
+       at that byte, with every byte below it written and none from it on,
+       and then resumes from vstart once the bound moves. Seeds 1 and 2
+   * - ``ctx_disable``
+     - Context 0 is disabled by a CTRL write while its committed store waits
+       for a held B and its load for a held R. STATUS busy must read 1, then
+       clear within 3,000 cycles of the release, and no read or write of
+       context 0 may appear in the 1,500 cycles after it clears. Issue ready
+       must stay low until the context is enabled again and finishes.
+       Context 1 runs meanwhile. Seeds 1 and 2
+   * - ``window_staged``
+     - The window moves from a high range to a disjoint low one with a gap
+       between. Indexed, strided and unit-stride loads and stores whose
+       elements lie in the old window, the gap and the new window run
+       after each of the WIN_BASE_LO, WIN_BASE_HI and WIN_BOUND_LO writes,
+       and must trap as the old window alone says, never as the new base with
+       the old bound. Jobs that start in the gap are in flight at the
+       WIN_BOUND_HI write, and jobs after it follow the new window
+   * - ``sorter_store_strided``
+     - C1. Context 0 repeats a ``vsuxei64.v`` at LMUL 8 into a 32 KiB table
+       followed at once by an early ``vlse64.v`` over the same table, while
+       every other context runs ``vluxei64.v`` gathers. Context 0 must finish
+       within 150,000 cycles, and the watchdog limit is 400,000. Seeds 1
+       and 2
+   * - ``sorter_hold_rate``
+     - C1. The other contexts gather with a fixed memory latency of 100
+       cycles and no backpressure, and their AR rate is counted at the AXI
+       ports over 2,000 cycles. Context 0 then runs a ``vsoxei64.v`` with a
+       duplicate address in sorter groups 0 and 2 whose first write's B is
+       held, so the second waits on its byte hold. Over 2,000 cycles of that
+       wait the gathers' AR rate must stay at or above 75% of the rate
+       without the scatter
+   * - ``scatter_zero_fill``
+     - C2. On every context, six rounds of a ``vsuxei64.v`` at LMUL 1 to 8
+       whose last sorter group holds one or two histogram bins, followed at
+       once by a ``vse64.v`` of zeros over the 512-byte histogram, each round
+       on a histogram of its own. Every bin must end at zero. Seeds 1 to 3
+   * - ``flush_busy_front``
+     - C3. Context 0 traps twelve times, alternately on an illegal
+       instruction behind a load and an FMA and on a ``vle64.v`` at LMUL 8
+       faulting on the window at a random element. Each trap is followed by
+       14 independent instructions offered back to back, and the core offers
+       8 to 14 of them into the trap shadow, so decode, rename and dispatch
+       are busy in the flush cycle. Context 0's shared-register cap is 0, so
+       a private register lost to a flush would hang the LMUL 8 chain at the
+       end under the watchdog. The other contexts run the main path. The
+       rename ownership assertions (``a_one_owner``, ``a_private_own``) are
+       bound in every run. Seeds 1 and 2
+   * - ``fault_mid_vector``
+     - C4. Ten rounds on context 0 of a ``vse64.v`` (LMUL 8, and LMUL 1 in
+       every fourth round) or a ``vle64.v`` at LMUL 8 faulting on the window
+       at a random element, some masked. After a store trap the elements
+       below vstart must reach memory, a load of them follows, and a load
+       trap is followed by an FMA and a store of the whole group. The other
+       contexts gather or run the main path. Seeds 1 and 2
+
+The model's tree order is itself checked against SoftFloat. Run
+``fred_random`` with ``+dry_run +fred_trace``, which executes the programs on
+the model alone and prints every unordered reduction with its elements, and
+pass the log to ``dv/tests/check_fred_trace.py``. The script recomputes each
+result and its flags with ``softfloatpy`` and fails on any difference.
+
+On this release's RTL the small build in Verilator (seed 1) passes
+``ctx_disable``, ``window_staged``, ``sorter_store_strided``,
+``sorter_hold_rate``, ``scatter_zero_fill`` and ``flush_busy_front``. In
+``sorter_hold_rate`` the gathers keep 0.532 AR per cycle beside the held
+scatter against 0.536 alone (99.2%). In ``ctx_disable`` STATUS busy clears
+1,388 cycles after the held B and R are released. Four tests fail and are
+listed as known issues, because the features they check are not built on
+this RTL: ``fred_random`` and ``fred_two_ctx`` (``vfredusum`` is still added
+in element order), ``merge_elemops`` (ELEMOPS counts each merge twice, for
+example 36 instead of 18 for six merges at vl 3) and ``whole_store_bytes``
+(a bound at byte 81 traps at byte 80). The large build and the other seeds
+have not been run yet.
+
 Lane group testbench
 --------------------
 
