@@ -287,9 +287,6 @@ package sph_ref_pkg;
     protected longint unsigned ctx_vl[];
     protected int unsigned ctx_vstart[];
     protected longint unsigned win_base[];
-
-    // Committed element-operations of the instructions that the model counts (merges)
-    protected longint unsigned ctx_elem_ops[];
     protected longint unsigned win_bound[];
 
     protected byte unsigned vrf_data[];
@@ -315,7 +312,6 @@ package sph_ref_pkg;
       ctx_vtype = new[num_ctx];
       ctx_vl = new[num_ctx];
       ctx_vstart = new[num_ctx];
-      ctx_elem_ops = new[num_ctx];
       win_base = new[num_ctx];
       win_bound = new[num_ctx];
       vrf_data = new[num_ctx * NumVregs * VlenBytes];
@@ -335,7 +331,6 @@ package sph_ref_pkg;
         ctx_vtype[c] = 8'h00;
         ctx_vl[c] = 0;
         ctx_vstart[c] = 0;
-        ctx_elem_ops[c] = 0;
       end
       foreach (vrf_data[i]) begin
         vrf_data[i]  = 8'h00;
@@ -426,10 +421,6 @@ package sph_ref_pkg;
     endfunction
 
     // Architectural state
-    function longint unsigned get_elem_ops(int ctx);
-      return ctx_elem_ops[ctx];
-    endfunction
-
     function longint unsigned get_vl(int ctx);
       return ctx_vl[ctx];
     endfunction
@@ -1243,9 +1234,6 @@ package sph_ref_pkg;
         if (vector_source) b = elem_read(ctx, vs1, i, size, b_known);
         elem_write(ctx, vd, i, size, select ? b : a, select_known && (select ? b_known : a_known));
       end
-
-      // A merge counts its body once
-      if (ctx_vl[ctx] > ctx_vstart[ctx]) ctx_elem_ops[ctx] += ctx_vl[ctx] - ctx_vstart[ctx];
       ctx_vstart[ctx] = 0;
       return result;
     endfunction
@@ -1406,23 +1394,16 @@ package sph_ref_pkg;
         known &= element_known;
       end
 
-      // vfredusum, vfredmin and vfredmax follow the tree order of the cross-lane unit
-      if (is_fp && funct6 inside {F6Fredusum, F6Fredmin, F6Fredmax}) begin
-        bit [4:0] fflags = 0;
-        acc = unordered_reduce(ctx, req, fflags);
-        result.fflags = fflags;
-        result.fflags_known = known && fred_flags_checked;
-        elem_write(ctx, vd, 0, size, acc, known);
-        ctx_vstart[ctx] = 0;
-        return result;
-      end
-
-      // Fold the rest in element order, rounding every FP step
+      // Fold them, rounding every FP step. vfredusum adds in element order too.
       for (int k = 1; k < operands.size(); k++) begin
         longint unsigned x = operands[k];
         int flags = 0;
         if (is_fp) begin
-          acc = sph_ref_fp_addsub(acc, x, 0, sew == 64, int'(req.frm), flags);
+          case (funct6)
+            F6Fredmin: acc = fp_min_max(acc, x, sew, 1'b0, flags);
+            F6Fredmax: acc = fp_min_max(acc, x, sew, 1'b1, flags);
+            default:   acc = sph_ref_fp_addsub(acc, x, 0, sew == 64, int'(req.frm), flags);
+          endcase
           result.fflags |= flags[4:0];
         end else begin
           case (funct6)
@@ -1439,151 +1420,11 @@ package sph_ref_pkg;
         acc &= mask_sew;
       end
 
-      // A lone NaN scalar of vfredosum may or may not be made canonical
+      // A lone NaN scalar may or may not be made canonical
       if (is_fp && operands.size() == 1 && fp_is_nan(acc, sew)) known = 1'b0;
       result.fflags_known = known && !(is_fp && !fred_flags_checked);
       elem_write(ctx, vd, 0, size, acc, known);
       ctx_vstart[ctx] = 0;
-      return result;
-    endfunction
-
-    // Join two values of the unordered tree. An empty side passes the other through unchanged.
-    protected function bit tree_join(bit [5:0] funct6, int sew, int frm, longint unsigned x,
-                                     bit x_full, longint unsigned y, bit y_full,
-                                     output longint unsigned value, inout bit [4:0] fflags);
-      int flags = 0;
-      longint unsigned mask_sew = (sew == 64) ? '1 : 64'hFFFF_FFFF;
-      if (!x_full) begin
-        value = y;
-        return y_full;
-      end
-      if (!y_full) begin
-        value = x;
-        return 1'b1;
-      end
-      case (funct6)
-        F6Fredmin: value = fp_min_max(x, y, sew, 1'b0, flags);
-        F6Fredmax: value = fp_min_max(x, y, sew, 1'b1, flags);
-        default:   value = sph_ref_fp_addsub(x, y, 0, sew == 64, frm, flags);
-      endcase
-      value &= mask_sew;
-      fflags |= flags[4:0];
-      return 1'b1;
-    endfunction
-
-    // Complete binary tree over a power-of-two number of leaves, pairs joined level by level
-    protected function bit tree_value(bit [5:0] funct6, int sew, int frm,
-                                      longint unsigned leaves[$], bit full[$],
-                                      output longint unsigned value, inout bit [4:0] fflags);
-      while (leaves.size() > 1) begin
-        longint unsigned next_leaves[$];
-        bit next_full[$];
-        for (int k = 0; k < leaves.size(); k += 2) begin
-          longint unsigned joined;
-          next_full.push_back(
-              tree_join(funct6, sew, frm, leaves[k], full[k], leaves[k+1], full[k+1], joined, fflags
-              ));
-          next_leaves.push_back(joined);
-        end
-        leaves = next_leaves;
-        full   = next_full;
-      end
-      value = leaves[0];
-      return full[0];
-    endfunction
-
-    // Rows through the tree, folded into eight partial values, then the final chain
-    protected function longint unsigned unordered_reduce(int ctx, core_issue_t req,
-                                                         inout bit [4:0] fflags);
-      bit [31:0] insn = req.insn;
-      bit [5:0] funct6 = insn[31:26];
-      bit vm = insn[25];
-      int vs2 = int'(insn[24:20]);
-      int vs1 = int'(insn[19:15]);
-      int sew = get_sew(ctx);
-      int size = sew / 8;
-      int frm = int'(req.frm);
-      int row_elems = (sew == 64) ? NumLanes : 2 * NumLanes;
-      int rows = RowsPerReg * get_lmul(ctx);
-      longint unsigned partial[8];
-      bit partial_full[8];
-      longint unsigned result;
-      bit known;
-
-      partial[0] = elem_read(ctx, vs1, 0, size, known);
-      partial_full[0] = 1'b1;
-      for (int k = 1; k < 8; k++) begin
-        partial[k] = 0;
-        partial_full[k] = 1'b0;
-      end
-
-      for (int q = 0; q < rows; q++) begin
-        longint unsigned leaves[2][$];
-        bit full[2][$];
-        longint unsigned half_value[2];
-        bit half_full[2];
-        longint unsigned row_value;
-        bit row_full;
-
-        // Leaves of the row, even and odd positions apart at SEW 32
-        for (int p = 0; p < row_elems; p++) begin
-          longint unsigned i = longint'(q * row_elems + p);
-          int side = (sew == 64) ? 0 : p % 2;
-          bit active = i < ctx_vl[ctx];
-          bit element_known;
-          if (active && !vm) active = mask_bit(ctx, i, element_known);
-          leaves[side].push_back(active ? elem_read(ctx, vs2, i, size, element_known) : 0);
-          full[side].push_back(active);
-        end
-        if (sew == 64) begin
-          row_full = tree_value(funct6, sew, frm, leaves[0], full[0], row_value, fflags);
-        end else begin
-          half_full[0] = tree_value(funct6, sew, frm, leaves[0], full[0], half_value[0], fflags);
-          half_full[1] = tree_value(funct6, sew, frm, leaves[1], full[1], half_value[1], fflags);
-          row_full = tree_join(
-              funct6,
-              sew,
-              frm,
-              half_value[0],
-              half_full[0],
-              half_value[1],
-              half_full[1],
-              row_value,
-              fflags
-          );
-        end
-
-        // Fold the row into its partial value
-        partial_full[q%8] = tree_join(
-            funct6,
-            sew,
-            frm,
-            partial[q%8],
-            partial_full[q%8],
-            row_value,
-            row_full,
-            partial[q%8],
-            fflags
-        );
-      end
-
-      // Final chain over the eight partial values
-      result = partial[0];
-      for (int k = 1; k < 8; k++)
-      void'(tree_join(funct6, sew, frm, result, 1'b1, partial[k], partial_full[k], result, fflags));
-      if ($test$plusargs("fred_trace")) begin
-        string leaves_text = "";
-        bit element_known;
-        for (longint unsigned i = 0; i < longint'(rows * row_elems); i++) begin
-          bit active = i < ctx_vl[ctx];
-          if (active && !vm) active = mask_bit(ctx, i, element_known);
-          leaves_text = {
-            leaves_text, $sformatf(" %0d:%0h", active, elem_read(ctx, vs2, i, size, element_known))
-          };
-        end
-        $display("fred_trace %0h %0d %0d %0d %0d %0h %0h %0h%s", funct6, sew, frm, rows, row_elems,
-                 elem_read(ctx, vs1, 0, size, element_known), result, fflags, leaves_text);
-      end
       return result;
     endfunction
 
