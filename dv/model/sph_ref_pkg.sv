@@ -287,6 +287,9 @@ package sph_ref_pkg;
     protected longint unsigned ctx_vl[];
     protected int unsigned ctx_vstart[];
     protected longint unsigned win_base[];
+
+    // Committed element-operations of the instructions that the model counts (merges)
+    protected longint unsigned ctx_elem_ops[];
     protected longint unsigned win_bound[];
 
     protected byte unsigned vrf_data[];
@@ -312,6 +315,7 @@ package sph_ref_pkg;
       ctx_vtype = new[num_ctx];
       ctx_vl = new[num_ctx];
       ctx_vstart = new[num_ctx];
+      ctx_elem_ops = new[num_ctx];
       win_base = new[num_ctx];
       win_bound = new[num_ctx];
       vrf_data = new[num_ctx * NumVregs * VlenBytes];
@@ -331,6 +335,7 @@ package sph_ref_pkg;
         ctx_vtype[c] = 8'h00;
         ctx_vl[c] = 0;
         ctx_vstart[c] = 0;
+        ctx_elem_ops[c] = 0;
       end
       foreach (vrf_data[i]) begin
         vrf_data[i]  = 8'h00;
@@ -421,6 +426,10 @@ package sph_ref_pkg;
     endfunction
 
     // Architectural state
+    function longint unsigned get_elem_ops(int ctx);
+      return ctx_elem_ops[ctx];
+    endfunction
+
     function longint unsigned get_vl(int ctx);
       return ctx_vl[ctx];
     endfunction
@@ -1234,6 +1243,9 @@ package sph_ref_pkg;
         if (vector_source) b = elem_read(ctx, vs1, i, size, b_known);
         elem_write(ctx, vd, i, size, select ? b : a, select_known && (select ? b_known : a_known));
       end
+
+      // A merge counts its body once
+      if (ctx_vl[ctx] > ctx_vstart[ctx]) ctx_elem_ops[ctx] += ctx_vl[ctx] - ctx_vstart[ctx];
       ctx_vstart[ctx] = 0;
       return result;
     endfunction
