@@ -277,10 +277,12 @@ buffer admission rule were worked through without a fault.
        bank in four cycles, a store transfer row takes one of them, and the
        oldest-first collector then slips a cycle on every store row.
      - Moderate, target
-     - Not fixed yet. A transfer row should take only a bank the collector
-       leaves idle, and write-back should be reserved per bank write port.
-     - ``lane_rate_fmacc`` measures FMA rows alone. The mixed case is not
-       covered yet.
+     - Fixed. A transfer row reads only a bank that the collector leaves
+       idle, and after 8 cycles of waiting it goes ahead of the collector
+       once. Write-back per bank write port is unchanged.
+     - ``lane_rate_fmacc``, whose second batch interleaves each
+       ``vfmacc.vv`` at LMUL 8 with a ``vse64`` at LMUL 4 of one of its
+       sources and needs 0.95 FMA rows a cycle in every lane group.
    * - 24
      - A masked ``vadd`` of a context inside its minimums waits for its mask
        step behind three contexts that hold their cross-lane credit, about
@@ -509,6 +511,11 @@ that line returns.
 Review for closure
 ------------------
 
+The changes planned for closure (the flush distributed through boundary
+registers, FP reductions at row rate, a weighted index path, copy
+micro-ops, a streaming store drain and a deeper memory-order queue) were
+reviewed from the plan alone, and the plan carries the fixes of C1 to C6.
+
 .. list-table::
    :header-rows: 1
    :widths: 4 30 9 30 27
@@ -518,6 +525,56 @@ Review for closure
      - Severity
      - Fix
      - Covered by
+   * - C1
+     - A weight-1 context's scatter line waits at the sorter's exit for an
+       earlier group's B, and every other context's gathers stop behind it.
+       An early strided load enters the sorter ahead of an older indexed
+       store whose range is still unknown and blocks the store's groups.
+     - Serious, isolation and deadlock
+     - A group enters the sorter only with its place reserved in its own
+       context's buffer after the sorter (loads and stores apart), and a
+       load group only once its ordering lets it request lines.
+     - ``sorter_store_strided`` (an indexed store, then an early strided
+       load of the same context, beside three gathering contexts, under
+       the cycle watchdog) and ``sorter_hold_rate`` (gathers keep their AR
+       rate beside a scatter held on a byte hold).
+   * - C2
+     - A ``vsuxei64`` whose last group touches a histogram bin, then a
+       ``vse64`` of zeros over the histogram. The cutter's burst reaches
+       staging before the scatter's line leaves the sorter and goes first.
+     - Serious, wrong data
+     - A cutter burst waits while an older store of its context has groups
+       in the sorter or the store group buffer.
+     - ``scatter_zero_fill``, memory checked against the reference model.
+   * - C3
+     - Rename renames a micro-op in the cycle the CTU decides a flush, and
+       decode sends a younger load's descriptor. Wiped, the register
+       leaks; kept, a ROB entry never completes.
+     - Serious, register leak or hang
+     - Every transfer carries its epoch, receivers drop stale ones, the ROB
+       drops an allocation of an old epoch, and rename rebuilds its maps
+       and free lists from the committed copies.
+     - ``flush_busy_front`` (traps while rename, decode and dispatch are
+       busy, past the private list's spare count, with the ownership
+       checker on) and ``nine_traps``.
+   * - C4
+     - A ``vse64`` faults at element 37. If the flush clears uncommitted
+       stores before the commit, elements 0 to 36 are lost, and if the RAT
+       is restored first, a register has two owners.
+     - Serious, wrong data
+     - The CTU commits the faulting micro-op one cycle before it flushes,
+       and commits and flushes reach every unit through the same depth.
+     - ``fault_mid_vector`` (store and load faults mid-vector beside other
+       contexts, memory checked against the reference model) and the
+       checkers' ownership assertions.
+   * - C5
+     - Spike adds ``vfredusum`` in element order, so a program test whose
+       expected value comes from a tree-ordered sum could differ.
+     - Moderate, test oracle
+     - ``vfredusum`` still adds in element order in this release. No
+       program test takes an expected value from a ``vfredusum`` (see the
+       test plan).
+     - The program tests, with the test plan's note.
    * - C6
      - A full 16-entry memory-order queue at half the throughput rate
        follows from decode running ahead of a slower stage, so the queue
@@ -529,3 +586,102 @@ Review for closure
        stores have walkers of their own, and ``make throughput`` prints
        each queue's idle FMA cycles while it is full.
      - ``make throughput``, not run on this RTL.
+
+Review of the closure changes as built
+--------------------------------------
+
+The plan's text for copy micro-ops, unordered FP reductions, the streaming
+store drain, the distributed flush and the transfer rows was reviewed from
+the documents alone, by a reviewer who read no RTL. The review ran while
+the RTL of these changes was being written, not before it. The unordered FP
+reductions were not built in this release, so R6 and R10 apply to their
+plan only. No fault was shown in the transfer row change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 9 30 27
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A committed ``vsoxei64`` drains when a younger load of its context
+       traps. The drain's rule keeps the store's groups in the sorter, but
+       the flush's rule drops every transfer of an old epoch, so the groups
+       would be lost and the store would never finish.
+     - Serious, wrong data and hang
+     - Not changed in the plan yet. The sorter and the store group buffer
+       keep store groups through a flush of their context.
+     - ``flush_keeps_committed_store`` covers a unit-stride store only.
+       No test flushes a context while its scatter has groups in the
+       sorter.
+   * - R2
+     - A ``vsuxei64`` of one group, then a ``vle64`` of the same line. The
+       store counts as drained once its group is read, but its burst is
+       counted only when it reaches an offer queue about 16 cycles later,
+       so the load can pass it.
+     - Serious, wrong data
+     - Not fixed. A group should be counted from its drain read until its
+       last line enters an offer queue.
+     - Not covered yet.
+   * - R3
+     - A weight-1 drain beside three weight-8 strided load streams. The
+       drain may read until 16 groups are unposted, but only 4 fit in its
+       queue in front of the sorter.
+     - Serious, wrong data
+     - Not changed in the plan. Whether the RTL stalls the read has not
+       been checked against this case.
+     - Not covered yet.
+   * - R4
+     - An indexed load group that waits at the shared index reader's output
+       for its context's intake turn holds the reader for every context.
+     - Moderate, isolation
+     - Not fixed. One output register per context would free the reader.
+     - Not covered yet.
+   * - R5
+     - The drain rate tests include the pipeline fill in their window, and
+       a scatter of distinct lines holds one write tracker per line for its
+       B latency, so 90% needs a short memory latency and lines that
+       alternate ports.
+     - Moderate, target
+     - Not fixed. The rate tests should measure steady state at a stated
+       latency.
+     - ``scatter_rate``, ``scatter_lines_rate`` and ``strided_store_rate``
+       (see the known issues).
+   * - R6
+     - A 512-element ``vfredusum`` whose micro-op jobs each wait for their
+       rows to leave the tree takes about 400 cycles against the 200-cycle
+       bound.
+     - Moderate, target
+     - Applies to the planned tree, which is not built.
+     - None.
+   * - R7
+     - A ``vle64`` at LMUL 1 faulting at element 5. Committing the faulting
+       micro-op one cycle before its trap could send an ordinary response
+       and then the trap response.
+     - Moderate, stated rule
+     - The commit of a faulting micro-op sends no response; only the trap
+       response goes with the flush.
+     - ``window_fault``, ``fault_mid_vector`` and the core models, which
+       fail on an unexpected response.
+   * - R8
+     - Two contexts keep rename busy every cycle with ``vsetvli``, and an
+       idle context never gets a cycle for its copy micro-ops.
+     - Moderate, stated rule and isolation
+     - Not fixed. Copies should request rename by weight or get a
+       reserved cycle, with a stated bound.
+     - Not covered yet.
+   * - R9
+     - A disabled context's copy micro-op takes an RS entry inside an
+       enabled context's unused minimum.
+     - Moderate, isolation
+     - Not fixed. A disabled context should send no copies.
+     - Not covered yet.
+   * - R10
+     - The reduction latency test asks the small build for 512 elements at
+       SEW 64 and LMUL 8, past its VLMAX of 128.
+     - Minor, target
+     - Applies to the planned tree, which is not built.
+     - None.

@@ -380,7 +380,9 @@ vs1 is vd, the first moves vs1 and the second (``OpMergeInv``) moves vs2
 where the mask bit is clear, because the XLU sends it the inverted mask
 bits. Either way no micro-op reads a source after vd has been renamed, and
 the commit of the second frees the register of the first. Both micro-ops
-count their body in the element-operation counter. In both micro-ops the
+count their body in the element-operation counter, so a merge adds twice its
+body to ELEMOPS where it should add it once (a known issue, which
+``merge_elemops`` shows). In both micro-ops the
 register that is moved travels in the micro-op's ``vs1`` field, whichever
 architectural source it is, and ``vfmerge.vfm`` is the same pair with the FP
 scalar.

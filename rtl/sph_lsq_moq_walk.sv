@@ -20,7 +20,7 @@ module sph_lsq_moq_walk
     input mem_desc_t [MoqEntries-1:0]                                               desc_i,
     input vl_t       [MoqEntries-1:0]                                               wf_i,
     input logic      [MoqEntries-1:0]                                               wf_mis_i,
-    input logic      [MoqEntries-1:0][1:0]                                          wf_byte_i,
+    input logic      [MoqEntries-1:0][            1:0]                              wf_byte_i,
     input vl_t       [MoqEntries-1:0]                                               bus_fault_i,
     input logic      [MoqEntries-1:0][UopsPerInsn-1:0]                              disp_i,
     input rob_idx_t  [MoqEntries-1:0][UopsPerInsn-1:0]                              rob_i,
