@@ -47,11 +47,12 @@ PNR_EQUIV_RUN = rm -rf $(1)/in && mkdir -p $(1)/in && cp $(2) $(1)/in/ref.v && \
 	  echo "clock: ['clk_i']"; \
 	  echo "hints: ['in/stages']"; \
 	  echo "budget_wall_s: $(PNR_EQUIV_BUDGET)"; \
+	  echo "threads: $(PNR_THREADS)"; \
 	  echo "report_json: 'report.json'"; \
 	  echo "log_file: 'equiv.log'"; } > $(1)/job.yaml && \
 	(cd $(1) && eqcheck --config job.yaml > run.log 2>&1); \
 	status=$$?; tail -n 5 $(1)/run.log; echo "equivalence: $(5) exit $$status"; exit $$status
-PNR_EQUIV_BUDGET ?= 1800
+PNR_EQUIV_BUDGET ?= 3600
 comma := ,
 
 # Gate-level simulation with the PDK's cell models
