@@ -1,0 +1,215 @@
+Layout
+======
+
+Sphene-VPU is laid out on ASAP7 at 400 MHz with the stock OpenROAD flow
+scripts, from one flow configuration (``syn/pnr/config.mk``) and one SDC
+(``syn/pnr/constraint.sdc``). Each block is synthesized first, and its
+netlist goes to the flow in place of the flow's own synthesis. The routed
+netlist is then proved equal to the block's RTL. The tools that run each
+step are listed in ``tools/README.rst``.
+
+What is laid out
+----------------
+
+A block past 40,000 cells is laid out at a reduced size or unit by unit.
+The large build is far past that, and so is the small build: synthesis of
+the whole small build (``make synth-small``) gives 1,368,605 cells, 283,577
+of them registers. The small build's register-file banks are 56 words by 64
+bits, under the 4,096 bits from which the RAM wrapper uses a macro, so they
+are built from flops. The small build is therefore laid out unit by unit,
+each unit at the small build's sizes, as a block with its own ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells after synthesis, small build
+   * - ``sph_cfg``
+     - 3,880
+   * - ``sph_rs_bank``
+     - 21,621
+   * - ``sph_issue``
+     - 30,721
+   * - ``sph_ctu``
+     - 39,177
+   * - ``sph_isc``
+     - 55,373
+   * - ``sph_xlu``
+     - 62,500
+   * - ``sph_lane_group``
+     - 342,181
+   * - ``sph_lsq``
+     - 457,889
+
+The counts come from the synthesis step of ``make pnr-<unit>``. The two
+largest units are laid out whole too, because the small build has no
+smaller size of them. Four units are still over 40,000 cells, so this does
+not meet the 40,000-cell rule for them.
+
+Running the flow
+----------------
+
+You run the whole flow with::
+
+    make pnr
+
+For each unit in ``PNR_UNITS``, ``make pnr-<unit>`` synthesizes the unit,
+places and routes it, checks the flow's reports with
+``syn/pnr/check_layout.py`` and proves the routed netlist equal to the RTL.
+Every step runs even when an earlier one misses, and the target fails if
+any step misses. ``make pnr`` goes on past a failing unit and ends with one
+line per unit. Outputs go to ``build/pnr/<unit>/`` (``syn``, ``flow`` and
+``equiv``), and the flow's own reports are under
+``flow/reports/asap7/<unit>/base/``. A rerun starts the unit from scratch.
+
+Constraints
+-----------
+
+The same SDC serves synthesis and every step of the flow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constraint
+     - Value
+   * - Clock ``clk_i``
+     - 2,500 ps (400 MHz), 50 ps uncertainty, 20 ps transition
+   * - Input and output delays, maximum
+     - 500 ps (a fifth of the period) on every port but the clock
+   * - Input and output delays, minimum
+     - 20 ps on every port but the clock
+   * - Input drive and output load
+     - ``BUFx2_ASAP7_75t_R``, 4 fF
+   * - Lane group position ``lg_id_i``
+     - False path, because the top level ties it to a constant
+   * - Corners
+     - ``WC`` (slow, 0.63 V, 100 C) and ``BC`` (fast, 0.77 V, 25 C)
+
+Before placement only the data ports are constrained and timed. The reset
+``rst_ni`` stays unbuffered until placement has built its buffer tree, so a
+delay timed on it earlier would be that of one cell driving every flop. The
+flow's hook before clock tree synthesis (``syn/pnr/reset_delay.tcl``) gives
+``rst_ni`` the same minimum and maximum delays and drive as the data
+inputs, and every later step times its recovery and removal checks.
+Hold is repaired to 20 ps of slack (``HOLD_SLACK_MARGIN``), because the
+extraction after routing moves hold slack by a few ps against the estimate
+that repair works on.
+
+The register-file macro (``fakeregfile_128x64``) reaches the flow through
+the RAM wrapper, with its LEF in ``ADDITIONAL_LEFS`` and its Liberty in
+``ADDITIONAL_LIBS``. The platform has one Liberty file for the macro, so
+the same timing serves both corners.
+
+Checks
+------
+
+After the flow's final report, the hook ``syn/pnr/signoff.tcl`` writes
+``6_signoff.rpt`` with the worst setup and hold paths of each corner, the
+ports that lack a minimum or maximum delay, the endpoints that are not
+timed, and whether every net is routed. The checker reads it and the
+router's DRC report (``5_route_drc.rpt``). A unit passes when all of these
+hold:
+
+* every net is routed,
+* the router reports no DRC violation,
+* setup and hold slack are 0 or more at both corners,
+* every port but the clock has a minimum and a maximum delay, and every
+  endpoint is timed.
+
+A missing report or section, or a section without a slack, counts as a
+miss.
+
+The routed netlist (``6_final.v``) is proved equal to a reference written
+from the unit's RTL, with the register-file macros compared at their pins
+and the synthesis stages as hints. Only a proof of equivalence passes. The
+proof lets registers be merged or moved, and takes any power-up state of
+the RTL that serves. It does not check clock domain crossings, and the
+block has only one clock.
+
+Results
+-------
+
+The figures below were measured on this release's RTL, one unit at a time
+with ``make pnr-<unit>``, on a shared host that was loaded far past its
+eight cores. Slacks are in ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Routed
+     - Equivalence
+   * - ``sph_cfg``
+     - 901.0
+     - 70.3
+     - 1450.1
+     - 7.7
+     - 0
+     - Yes
+     - Proved
+   * - ``sph_ctu``
+     - 406.4
+     - 41.6
+     - 1051.2
+     - -7.6
+     - 0
+     - Yes
+     - No answer within 1,800 s
+
+``sph_cfg`` passes every check. Its run used a hold margin of 10 ps. The
+run before it, without a margin, missed hold at the fast corner by 0.1 ps
+with every other figure met, and the configuration now repairs hold to
+20 ps. ``sph_ctu`` meets setup at both corners and is routed without DRC
+violations, but misses hold at the fast corner by 7.6 ps. That run had no
+hold margin. A second run with the 20 ps margin was stopped before the end
+of its first step of the flow, because the host had run out of free memory.
+The equivalence checker gave no answer for ``sph_ctu`` within its 1,800 s
+budget on one thread, having used 535 s of processor time. A second check
+of the same routed netlist, with 3,600 s on four threads, was stopped after
+1,983 s without an answer. Both equivalence figures of ``sph_ctu`` are
+therefore misses.
+
+The other six units were not laid out for this release. The layouts of
+``sph_isc``, ``sph_xlu``, ``sph_issue`` and ``sph_rs_bank`` were started
+and stopped unfinished, because the shared host ran them at a fraction of
+one core each and they could not end before the release. ``sph_lane_group``
+and ``sph_lsq`` were not started, as their size would not fit in the
+memory that the shared host had free. Setup slack before layout
+(``make synth-units``) predicts misses in ``sph_lsq``, ``sph_lane_group``,
+``sph_xlu`` and ``sph_issue`` at the slow corner.
+
+Gate-level tests
+----------------
+
+The netlist of the whole small build runs in the simulator with the
+PDK's cell models (regular threshold, typical corner, without timing) and
+the project's model of the register-file macro, starting from unknown
+register values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it runs
+     - Result
+   * - ``make gate-test``
+     - The top-level test ``main_e64_m1`` (``GATE_TEST`` picks another
+       test of ``dv/tests/sph_tests_pkg.sv``) on the netlist, with the
+       testbench of ``dv/tb``
+     - Passes
+   * - ``make gate-reset``
+     - 16 cycles of reset from unknown state with every input low, then 8
+       cycles in which every control output is checked for known values
+       (the issue, vl, completion, error and interrupt outputs, the APB
+       ``pready`` and ``pslverr``, and the valid and ready outputs of the
+       AXI channels)
+     - Passes, 96 checks with none unknown
+
+The testbench top of the gate-level test (``dv/gate/sph_gate_tb.sv``) reads
+only the first test package, because the others look into the RTL's
+hierarchy, which the netlist does not keep.
