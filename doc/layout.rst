@@ -42,7 +42,7 @@ each unit at the small build's sizes, as a block with its own ports.
      - 457,889
 
 The counts come from the synthesis step of ``make pnr-<unit>``. The two
-largest units are laid out whole too, because the small build has no
+largest units are taken whole by ``make pnr`` as well, because the small build has no
 smaller size of them. Four units are still over 40,000 cells, so this does
 not meet the 40,000-cell rule for them.
 
