@@ -452,6 +452,7 @@ module sph_issue_rename
     copy_alloc = '0;
     copy_alloc.valid = 1'b1;
     copy_alloc.ctx = copy_ctx;
+    copy_alloc.epoch = ctu_all_epoch_i[copy_ctx];
     copy_alloc.first = 1'b1;
     copy_alloc.wait_lg = 1'b1;
     copy_alloc.vd_valid = 1'b1;
