@@ -1,0 +1,125 @@
+Results and known limits
+========================
+
+This guide gives the figures behind the README's table, says what each was
+measured on, and explains the limits that the README lists in one line. Every
+figure names the make target that measured it. A figure that was not measured
+again on this release's RTL says so.
+
+Test suite and coverage
+-----------------------
+
+``make ci`` runs lint, the tests, the coverage report, the chip-rules
+elaboration, the formal proofs and the mutants. The Verilator runs of the
+small build (top-level lists and unit testbenches) and the FP testbench are
+built with line, branch and cover-point coverage, so one run serves as the
+test and the coverage run. The large build runs in Verilator without
+instrumentation and both builds run in the simulator, so every test of the
+suite runs four times, as before. Coverage is therefore measured on the small
+build, the unit testbenches and the FP testbench. Lines that only the large
+build reaches (the second AXI port, contexts 2 and 3) count as missed.
+
+``dv/coverage_report.py`` merges the data and checks 90% of lines, 90% of
+branches, every cover point of the test plan and that every exclusion in
+``dv/coverage_exclusions.txt`` still matches a line. A goal that is missed and
+listed in ``dv/tests/known_issues.txt`` (``coverage_lines``,
+``coverage_branches``, ``coverage_points``) is reported as a known miss and
+does not fail CI. A part that left no data fails the report.
+
+Formal proofs
+-------------
+
+``make formal`` runs every proof of ``doc/formal.rst`` with its own CPU-time
+limit and a wall-clock limit, and an undecided proof fails. Register ownership
+in rename is proved without a bound with two active contexts at 16 physical
+registers, the memory-order queue's ordering at 4 entries, and the arbiter's
+grant bound at two and four requesters. The bound checkers of the queue's
+ordering and of the grant bound are written for the proofs but not yet bound
+into simulation.
+
+Mutants
+-------
+
+``dv/mutants/table.tsv`` lists deliberate test bugs. This release drew new
+rows so that each of the eight units has at least three. A row whose mutant
+survives its test and has no killing test yet is listed in
+``dv/tests/known_issues.txt`` with its id and does not fail CI. Two rows of the
+lane group's FMA left the table because their lines are gone (the leading-zero
+count was rebuilt).
+
+Throughput, fairness, isolation and coalescing
+----------------------------------------------
+
+These were not measured again on this release's RTL. The large testbench
+could not be built on the loaded host in the time available, so the figures
+below are those of the previous release's RTL.
+
+* Throughput (``make throughput``): 7.91 FP64 FMAs per cycle against 13.6,
+  the same with three idle contexts enabled. In that run the instruction
+  queue was full 95% of the time, rename waited for RS entries in 63% of the
+  cycles, and each read port held about 95 early lines. This release posts
+  load rows apart from stores (a second walker per memory-order queue),
+  deepens the memory-order queue to 32 entries, lets store transfer rows
+  take only idle VRF banks and returns idle contexts' shared registers, and
+  ``make throughput`` now prints the budget table of the specification
+  (occupancy and idle FMA cycles while full, per queue). None of this was
+  measured.
+* Fairness (``make fairness``): at most 0.1% off each share at weights
+  1:1:2:4 on the load and FMA loop. Mixed kernels were far from their shares
+  (gathers against the SEW 64 loop up to 93.5% off), without a target.
+* Isolation (``make isolation``): 1.43 times unloaded (169 against 118
+  cycles), met.
+* Coalescing (``make coalescing``): 0.800 requests per distinct line, met,
+  measured two releases ago.
+
+Timing
+------
+
+Unit synthesis at 400 MHz, ASAP7 slow corner, before layout, on this
+release's RTL where a run finished:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst setup slack (ps)
+     - Worst path
+     - Make target
+   * - ``sph_issue``
+     - +41
+     - decode's descriptor valid, from the issue channel
+     - ``make synth-unit-sph_issue``
+   * - ``sph_ctu``
+     - +386
+     - ROB state, from the head pointer
+     - ``make synth-unit-sph_ctu``
+   * - ``sph_isc``
+     - +260
+     - one compare-exchange layer
+     - ``make synth-unit-sph_isc``
+   * - ``sph_xlu``
+     - -136
+     - gather phase register, from the job head
+     - ``make synth-unit-sph_xlu``
+
+``sph_lsq``, ``sph_lane_group``, ``sph_rs_bank`` and ``sph_cfg`` were not
+synthesized on this release's RTL, and neither was the whole large build
+(``make synth``), whose runs ran out of memory on the loaded host. The
+previous release's whole-build run missed in every unit (-290 to -1,947 ps).
+This release registers the flush, epochs and commits at every receiving unit
+(``sph_flush_stage``, ``sph_commit_stage``) and splits the FMA's
+leading-zero count per slice, but the effect on the whole build is not
+measured. The RS quota's ready output still reaches rename's arbitration
+through logic in both units, and decode's descriptor valid is combinational
+from the issue channel.
+
+Layout
+------
+
+``doc/layout.rst`` gives the flow and its results. ``sph_cfg`` passes every
+check with its routed netlist proved equal to the RTL (``make pnr-sph_cfg``).
+``sph_ctu`` misses hold at the fast corner by 7.6 ps and its equivalence
+check gave no answer (``make pnr-sph_ctu``). The other units were not laid
+out. The netlist of the whole small build passes ``main_e64_m1`` in the
+simulator and leaves reset with all 12 control outputs known
+(``make gate``).
