@@ -125,8 +125,9 @@ measured.
      - Unbounded, 7 s and 114 s
    * - ``sph_isc prove``
      - Sorter, small build
-     - Every accepted group comes out unless its context is flushed or its
-       epoch is stale, and nothing else comes out. A group keeps its
+     - Every accepted group comes out unless it is a load group whose
+       context is flushed or whose epoch is stale (store groups of committed
+       stores outlive a flush), and nothing else comes out. A group keeps its
        context, epoch, tag, store and EEW flags. ``line_head`` marks
        exactly the first slot of every 64-byte line, and every kept slot is
        in the ``line_members`` of exactly one head.
@@ -140,7 +141,8 @@ measured.
    * - ``sph_ctu_rob``
      - Reorder buffer, small build, one context
      - Micro-ops commit in allocation order, and nothing allocated before a
-       flush commits after it. The ROB never holds more than 32 entries, and
+       flush commits after it. Allocations carry the current epoch (the ROB
+       drops any other). The ROB never holds more than 32 entries, and
        ``rob_issue_full_o`` and ``rob_issue_tail_o`` follow its occupancy
        plus the allocation on the dispatch stage. A flush empties the ROB.
        An entry allocated as illegal never commits. Every instruction gets
@@ -176,7 +178,8 @@ measured.
        queue has no burst waiting for its B. A fence completes only when no
        older entry is an unfinished store or has a burst waiting.
      - k-induction, depth 3, bitwuzla
-     - Unbounded, 87 s
+     - Unbounded, 87 s, on the queue before its walkers moved into
+       ``sph_lsq_moq_walk``. Not run in this release (see below)
 
 Grant bound
 -----------
@@ -377,6 +380,12 @@ Not proved
   pools, the registered weights) are not part of the proof. The grant bound
   of a requester that has waited uses the accumulator's limit, not its
   credit when the wait began.
+* The memory-order queue's proof is not run by ``make formal`` in this
+  release. Its harness reads the walker's registers (``wk_q``,
+  ``wk_state_q``) inside ``sph_lsq_moq``, and the walker has since moved
+  into two ``sph_lsq_moq_walk`` instances (one for loads, one for stores),
+  so the harness no longer elaborates. It has to be ported to the two
+  walkers before the proof can run again.
 * The grant bound and the memory-order queue's ordering properties are not
   yet checked in simulation. Their bound checkers were written but not run,
   because the simulator build did not finish on the loaded host, so they

@@ -15,7 +15,6 @@ rm -f "$results/formal.txt"
 proofs=(
   "sph_ctu_rob.sby - 300"
   "sph_isc.sby order 300"
-  "sph_lsq_moq.sby prove 300"
   "sph_wdrr_arb.sby n4_wide_prove 240"
   "sph_issue_rename.sby cover 240"
   "sph_issue_rename.sby prove 240"

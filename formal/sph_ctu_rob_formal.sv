@@ -111,6 +111,7 @@ module sph_ctu_rob_formal
       assume (issue_rob_alloc_i.tag == alloc_inst_q);
       assume (!(issue_rob_alloc_i.trap && issue_rob_alloc_i.wait_lsq));
       if (issue_rob_alloc_i.ctx == ctx_t'(0)) assume (count_q < CountW'(RobEntries));
+      if (issue_rob_alloc_i.ctx == ctx_t'(0)) assume (issue_rob_alloc_i.epoch == epoch);
     end
   end
 

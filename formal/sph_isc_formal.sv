@@ -63,6 +63,7 @@ module sph_isc_formal
   logic [Stages-1:0] shadow_valid_q;
   ctx_t [Stages-1:0] shadow_ctx_q;
   epoch_t [Stages-1:0] shadow_epoch_q;
+  logic [Stages-1:0] shadow_store_q;
   logic [Stages-1:0] shadow_picked_q;
   logic [NumCtx-1:0] flushed;
   logic accept;
@@ -77,7 +78,8 @@ module sph_isc_formal
     flushed[ctu_all_flush_i.ctx] = ctu_all_flush_i.valid;
   end
 
-  assign accept = lsq_isc_valid_i && isc_lsq_ready && !flushed[lsq_isc_i.ctx];
+  // Store groups belong to committed stores and outlive a flush of their context
+  assign accept = lsq_isc_valid_i && isc_lsq_ready && !(flushed[lsq_isc_i.ctx] && !lsq_isc_i.store);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -88,11 +90,14 @@ module sph_isc_formal
       shadow_valid_q[0]  <= accept;
       shadow_ctx_q[0]    <= lsq_isc_i.ctx;
       shadow_epoch_q[0]  <= lsq_isc_i.epoch;
+      shadow_store_q[0]  <= lsq_isc_i.store;
       shadow_picked_q[0] <= accept && pick_i && !picked_any_q;
       for (int s = 1; s < Stages; s++) begin
-        shadow_valid_q[s]  <= shadow_valid_q[s-1] && !flushed[shadow_ctx_q[s-1]];
-        shadow_ctx_q[s]    <= shadow_ctx_q[s-1];
-        shadow_epoch_q[s]  <= shadow_epoch_q[s-1];
+        shadow_valid_q[s] <= shadow_valid_q[s-1]
+            && !(flushed[shadow_ctx_q[s-1]] && !shadow_store_q[s-1]);
+        shadow_ctx_q[s] <= shadow_ctx_q[s-1];
+        shadow_epoch_q[s] <= shadow_epoch_q[s-1];
+        shadow_store_q[s] <= shadow_store_q[s-1];
         shadow_picked_q[s] <= shadow_picked_q[s-1];
       end
       if (accept && pick_i && !picked_any_q) begin
@@ -103,13 +108,13 @@ module sph_isc_formal
       end
     end else begin
       for (int s = 0; s < Stages; s++) begin
-        shadow_valid_q[s] <= shadow_valid_q[s] && !flushed[shadow_ctx_q[s]];
+        shadow_valid_q[s] <= shadow_valid_q[s] && !(flushed[shadow_ctx_q[s]] && !shadow_store_q[s]);
       end
     end
   end
 
-  assign last_live = shadow_valid_q[Stages-1] &&
-      (shadow_epoch_q[Stages-1] == ctu_all_epoch_i[shadow_ctx_q[Stages-1]]);
+  assign last_live = shadow_valid_q[Stages-1] && (shadow_store_q[Stages-1] ||
+      (shadow_epoch_q[Stages-1] == ctu_all_epoch_i[shadow_ctx_q[Stages-1]]));
 
   // Check groups, contexts and the picked group's flags
   always_comb begin
@@ -180,6 +185,7 @@ module sph_isc_formal
         if (shadow_valid_q[s]) begin
           assert (u_dut.sort_q[s].ctx == shadow_ctx_q[s]);
           assert (u_dut.sort_q[s].epoch == shadow_epoch_q[s]);
+          assert (u_dut.sort_q[s].store == shadow_store_q[s]);
         end
         if (shadow_picked_q[s]) begin
           assert (u_dut.sort_q[s].store == expect_store_q);
@@ -192,6 +198,7 @@ module sph_isc_formal
       if (shadow_valid_q[Layers+1]) begin
         assert (u_dut.merge_q.group.ctx == shadow_ctx_q[Layers+1]);
         assert (u_dut.merge_q.group.epoch == shadow_epoch_q[Layers+1]);
+        assert (u_dut.merge_q.group.store == shadow_store_q[Layers+1]);
       end
       if (shadow_picked_q[Layers+1]) begin
         assert (u_dut.merge_q.group.store == expect_store_q);
@@ -218,6 +225,7 @@ module sph_isc_formal
       if (shadow_valid_q[Stages-1]) begin
         assert (u_dut.out_q.ctx == shadow_ctx_q[Stages-1]);
         assert (u_dut.out_q.epoch == shadow_epoch_q[Stages-1]);
+        assert (u_dut.out_q.store == shadow_store_q[Stages-1]);
       end
       if (shadow_picked_q[Stages-1]) begin
         assert (u_dut.out_q.store == expect_store_q);
