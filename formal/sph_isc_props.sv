@@ -78,9 +78,12 @@ module sph_isc_props
     flushed[ctu_all_flush_i.ctx] = ctu_all_flush_i.valid;
   end
 
-  assign accept = lsq_isc_valid_i && isc_lsq_ready_o && !flushed[lsq_isc_i.ctx];
+  // Store groups belong to committed stores and outlive a flush of their context
+  assign accept = lsq_isc_valid_i && isc_lsq_ready_o &&
+      !(flushed[lsq_isc_i.ctx] && !lsq_isc_i.store);
   assign last_group = group_q[Stages-1];
-  assign last_live = valid_q[Stages-1] && (last_group.epoch == ctu_all_epoch_i[last_group.ctx]);
+  assign last_live = valid_q[Stages-1] &&
+      (last_group.store || (last_group.epoch == ctu_all_epoch_i[last_group.ctx]));
 
   // Follow every group through the stages
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -89,11 +92,11 @@ module sph_isc_props
     end else if (isc_lsq_ready_o) begin
       valid_q[0] <= accept;
       for (int s = 1; s < Stages; s++) begin
-        valid_q[s] <= valid_q[s-1] && !flushed[group_q[s-1].ctx];
+        valid_q[s] <= valid_q[s-1] && !(flushed[group_q[s-1].ctx] && !group_q[s-1].store);
       end
     end else begin
       for (int s = 0; s < Stages; s++) begin
-        valid_q[s] <= valid_q[s] && !flushed[group_q[s].ctx];
+        valid_q[s] <= valid_q[s] && !(flushed[group_q[s].ctx] && !group_q[s].store);
       end
     end
   end
