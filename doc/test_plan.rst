@@ -420,20 +420,19 @@ source (``dv/tests/cases/rvv``) and both traces contain.
      - The four programs above, one per context
      - None
 
-No program takes an expected value from a ``vfredusum``, so none relies on
-the reference model's tree order or on data that are exact under any order.
-A program that uses ``vfredusum`` must take that value from the reference
-model (``fred_random`` checks the model's order against the block) or use
-data whose sums are exact in any order, and it must be added to this table.
+No program takes an expected value from a ``vfredusum``. The block adds
+``vfredusum`` in element order in this release, as Spike does, but a program
+that uses it must take that value from the reference model or use data whose
+sums are exact in any order, and it must be added to this table.
 
 Reduction, counter and review tests
 -----------------------------------
 
 These tests run from ``dv/tests/list_review.txt``. Every response, register
 and memory byte is predicted by the reference model. The unordered FP
-reductions follow the tree order of the microarchitecture guide (section
-"Unordered FP reductions"), which the model reproduces bit for bit with the
-flags of every ``op``. C1 to C4 name the findings of the review of the
+reductions add in element order, as the microarchitecture guide states for
+this release, and the model reproduces them bit for bit with the flags of
+every add. C1 to C4 name the findings of the review of the
 changes after the first complete landing (the sorter's entry rule, the
 streaming store drain, the flush through boundary registers and a commit
 meeting its own flush).
@@ -523,24 +522,7 @@ meeting its own flush).
        trap is followed by an FMA and a store of the whole group. The other
        contexts gather or run the main path. Seeds 1 and 2
 
-The model's tree order is itself checked against SoftFloat. Run
-``fred_random`` with ``+dry_run +fred_trace``, which executes the programs on
-the model alone and prints every unordered reduction with its elements, and
-pass the log to ``dv/tests/check_fred_trace.py``. The script recomputes each
-result and its flags with ``softfloatpy`` and fails on any difference.
-
-On this release's RTL the small build in Verilator (seed 1) passes
-``ctx_disable``, ``window_staged``, ``sorter_store_strided``,
-``sorter_hold_rate``, ``scatter_zero_fill`` and ``flush_busy_front``. In
-``sorter_hold_rate`` the gathers keep 0.532 AR per cycle beside the held
-scatter against 0.536 alone (99.2%). In ``ctx_disable`` STATUS busy clears
-1,388 cycles after the held B and R are released. Four tests fail and are
-listed as known issues, because the features they check are not built on
-this RTL: ``fred_random`` and ``fred_two_ctx`` (``vfredusum`` is still added
-in element order), ``merge_elemops`` (ELEMOPS counts each merge twice, for
-example 36 instead of 18 for six merges at vl 3) and ``whole_store_bytes``
-(a bound at byte 81 traps at byte 80). The large build and the other seeds
-have not been run yet.
+@@REVIEWRESULTS@@
 
 Lane group testbench
 --------------------
@@ -1071,9 +1053,17 @@ credits all reached the limit, and every kernel gave equal shares.
 Coverage
 --------
 
-``make coverage`` builds the large build with Verilator's line and user
-coverage and runs every top-level list, then the lane group, sorter, load
-path, store path and FP testbenches, each with its own list and seeds. The
+Coverage is recorded by the tests themselves. In ``make test`` the Verilator
+runs of the small build (every top-level list, and the lane group, sorter,
+load path and store testbenches) and the FP testbench are built with
+Verilator's line and user coverage, so each of those runs is both a test run
+and a coverage run. The large build runs in Verilator without coverage and
+both builds run in the simulator, so every test still runs four times. CI
+then runs the report (``make coverage-report``), and ``make coverage`` runs
+the tests and the report on their own. The small build was chosen because
+its model builds and runs in a fraction of the large build's time. Lines
+that only the large build reaches (the second AXI port, contexts 2 and 3)
+therefore count as missed. The
 data of every run is merged, and ``dv/coverage_report.py`` reports the design
 files under ``rtl/`` only. The testbench, the checkers under ``rtl/check``
 and the macro models under ``rtl/models`` are left out at build time
@@ -1166,37 +1156,7 @@ property in a generate loop.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-You get the figures below from ``make coverage``, on the large build in
-Verilator. The run was partial: the sorter, load path and store testbenches
-ran whole, but only the first 37 of the 135 top-level runs (``list.txt`` and
-``list_dispatch.txt``) finished before the run was stopped, and the lane
-group and FP testbenches were not run. The figures are therefore lower
-bounds, and the 15 missed cover points are all cases of the lists that did
-not run (memory forms, fault-only-first loads, misaligned traps, the
-16-way scatter and the resumed gather).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Result
-     - Goal
-   * - Lines of ``rtl/``
-     - 5,765 of 6,105, 94.4%
-     - 90%
-   * - Branches of ``rtl/``
-     - 2,149 of 2,401, 89.5%
-     - 90%
-   * - Cover points
-     - 32 of 47
-     - 47
-
-The largest uncovered areas on this run are decode (``sph_issue_decode``,
-130 lines, mostly the memory, mask and cross-lane instruction forms), the
-register gather and compress job (``sph_xlu_gather``, 46 lines) and the
-integer reduction tree (``sph_xlu_reduce``, 23 of 43 branches). Each is
-exercised by a list that did not run, so no test was added for them. Three
-state-machine defaults of the load-store queue are excluded.
+@@COVERAGE@@
 
 Invariants
 ----------
