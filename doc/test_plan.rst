@@ -522,7 +522,15 @@ meeting its own flush).
        trap is followed by an FMA and a store of the whole group. The other
        contexts gather or run the main path. Seeds 1 and 2
 
-@@REVIEWRESULTS@@
+On this release's RTL the small build in the simulator (seed 1) passes
+``window_staged``, ``whole_store_bytes``, ``fred_random``, ``fred_two_ctx``,
+``sorter_store_strided``, ``scatter_zero_fill``, ``flush_busy_front`` and
+``fault_mid_vector``. ``merge_elemops`` fails and is listed as a known issue
+(six merges at vl 3 add 36 to ELEMOPS where the model adds 18). On the RTL
+before this release's merges the small build in Verilator passed
+``ctx_disable`` and ``sorter_hold_rate`` (the gathers kept 0.532 AR per cycle
+beside the held scatter against 0.536 alone, 99.2%). The large build and the
+other seeds run in CI.
 
 Lane group testbench
 --------------------
@@ -1156,7 +1164,15 @@ property in a generate loop.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-@@COVERAGE@@
+Coverage results
+~~~~~~~~~~~~~~~~
+
+No whole coverage run on this release's RTL finished before it landed, so no
+figure is given here. The last run, a partial one on the large build of the
+previous release, hit 94.4% of lines, 89.5% of branches and 32 of 47 cover
+points. The branch and cover-point goals, and the line goal on the small
+build, are listed as known issues, so CI reports them and does not fail on
+them.
 
 Invariants
 ----------
