@@ -212,8 +212,9 @@ Second review
      - Rename moves architectural state from shared registers into free
        private registers of the same context with copy micro-ops, also
        while the context is idle, and returns the shared registers.
-     - ``iso_shared_return``, and ``make throughput`` with
-       ``shared_holders``.
+     - ``iso_shared_return`` and ``make throughput`` with
+       ``shared_holders``. The test is a known issue, because it fails
+       before its check, and the measurement was not run.
 
 Third review
 ------------
