@@ -32,11 +32,20 @@ VERILATOR_TB := $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal \
 
 all: ci
 
-# CI runs lint, the tests with coverage recorded on one build, elab, the proofs and the mutants
+# CI runs lint, the tests with coverage recorded on one build and elab, with the proofs and the
+# mutants beside them on a few cores of their own, because the testbench builds leave most cores idle
+SIDE_JOBS ?= 3
+
 ci:
 	@rm -rf $(BUILD)/results $(COV_DAT_DIR)
-	$(MAKE) lint test coverage-report elab formal mutants
-	@$(PYTHON) dv/summary.py $(BUILD)/results
+	@mkdir -p $(BUILD)/results
+	@echo "ci: proofs and mutants run beside the tests, logged to $(BUILD)/proofs_mutants.log"
+	@( $(MAKE) --no-print-directory formal mutants JOBS=$(SIDE_JOBS) > $(BUILD)/proofs_mutants.log 2>&1; \
+	  echo $$? > $(BUILD)/proofs_mutants.status ) & \
+	status=0; $(MAKE) lint test coverage-report elab || status=1; \
+	wait; echo "ci: proofs and mutants"; cat $(BUILD)/proofs_mutants.log; \
+	[ "$$(cat $(BUILD)/proofs_mutants.status 2>/dev/null)" = 0 ] || status=1; \
+	$(PYTHON) dv/summary.py $(BUILD)/results; exit $$status
 
 # Lint both builds and check the formatting
 SV_FILES := $(wildcard rtl/*.sv rtl/check/*.sv rtl/models/*.sv dv/tb/*.sv dv/tests/*.sv dv/model/*.sv \
