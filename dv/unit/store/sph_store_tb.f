@@ -11,8 +11,10 @@ rtl/sph_lsq_sdb_ram.sv
 rtl/sph_lsq_sdb.sv
 rtl/sph_lsq_drain_grp.sv
 rtl/sph_lsq_drain_post.sv
+rtl/sph_lsq_intake.sv
 rtl/sph_lsq_drain.sv
 rtl/sph_lsq_wrport.sv
+rtl/check/sph_lsq_drain_grp_check.sv
 rtl/check/sph_lsq_wrport_check.sv
 rtl/check/sph_lsq_sdb_check.sv
 rtl/check/sph_lsq_sdb_credit_check.sv

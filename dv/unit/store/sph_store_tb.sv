@@ -7,9 +7,11 @@ module sph_store_tb;
   import sph_lsq_st_pkg::*;
 
   localparam int NumStores = 60;
+  localparam int NumScatters = 16;
+  localparam int LoadWeight = 8;
   localparam int TimeoutCycles = 200_000;
   localparam longint unsigned WinBase = 64'h0000_0040_0000_0000;
-  localparam longint unsigned WinSize = 64'h0000_0000_0010_0000;
+  localparam longint unsigned WinSize = 64'h0000_0000_0020_0000;
   localparam longint unsigned Region = 64'h0000_0000_0000_4000;
   localparam int LgBytes = LgRowW / 8;
 
@@ -64,11 +66,23 @@ module sph_store_tb;
   sdb_span_t rd_idx_data;
   moq_idx_t drain_moq;
   st_desc_t desc;
+  logic drain_hold;
   logic grp_valid;
   isc_in_t grp;
   logic grp_ready;
   logic srt_valid;
+  logic srt_out_valid;
   isc_out_t srt;
+  logic [NumCtx-1:0] ld_valid;
+  isc_in_t [NumCtx-1:0] ld;
+  logic [NumCtx-1:0] ld_ready;
+  logic [NumCtx-1:0] st_valid;
+  isc_in_t [NumCtx-1:0] st_grp;
+  logic [NumCtx-1:0] st_ready;
+  logic isc_valid;
+  isc_in_t isc_in;
+  logic isc_ready;
+  logic idx_ready;
   logic [NumPorts-1:0] offer_valid;
   st_offer_t [NumPorts-1:0] offer;
   st_lines_t [NumPorts-1:0] lines;
@@ -149,7 +163,7 @@ module sph_store_tb;
       .rst_ni        (rst_n),
       .ctx_i         ('0),
       .epoch_i       (epoch[0]),
-      .slot_valid_i  (head_valid[0]),
+      .slot_valid_i  (head_valid[0] && !drain_hold),
       .slot_i        (head[0]),
       .slot_take_o   (take[0]),
       .look_moq_o    (drain_moq),
@@ -181,18 +195,48 @@ module sph_store_tb;
       .post_moq_o    (post_moq)
   );
 
+  // Sorter intake, shared with strided load groups of the other contexts
+  always_comb begin
+    st_valid = '0;
+    st_valid[0] = grp_valid;
+    st_grp = '0;
+    st_grp[0] = grp;
+  end
+  assign grp_ready = st_ready[0];
+
+  sph_lsq_intake u_intake (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .cfg_i      (cfg),
+      .ld_valid_i (ld_valid),
+      .ld_i       (ld),
+      .ld_ready_o (ld_ready),
+      .idx_valid_i(1'b0),
+      .idx_i      ('0),
+      .idx_ready_o(idx_ready),
+      .st_valid_i (st_valid),
+      .st_i       (st_grp),
+      .st_ready_o (st_ready),
+      .isc_valid_o(isc_valid),
+      .isc_o      (isc_in),
+      .isc_ready_i(isc_ready)
+  );
+
   sph_isc u_isc (
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .ctu_all_flush_i(flush),
       .ctu_all_epoch_i(epoch),
-      .lsq_isc_valid_i(grp_valid),
-      .lsq_isc_i      (grp),
-      .isc_lsq_ready_o(grp_ready),
-      .isc_lsq_valid_o(srt_valid),
+      .lsq_isc_valid_i(isc_valid),
+      .lsq_isc_i      (isc_in),
+      .isc_lsq_ready_o(isc_ready),
+      .isc_lsq_valid_o(srt_out_valid),
       .isc_lsq_o      (srt),
       .lsq_isc_ready_i(1'b1)
   );
+
+  // Hand only store groups back to the drain
+  assign srt_valid = srt_out_valid && srt.store;
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_port
     logic [NumCtx-1:0] port_offer;
@@ -250,6 +294,48 @@ module sph_store_tb;
   assign free_slot[NumCtx-1:1] = '0;
 
   always #1 clk = !clk;
+
+  // Strided load groups of every other context, while the load traffic is on
+  bit load_on = 0;
+  int intake_store = 0;
+  int intake_load = 0;
+  int queue_full = 0;
+  int flushes = 0;
+
+  function automatic isc_in_t load_group(int c);
+    isc_in_t group;
+    group = '0;
+    group.ctx = ctx_t'(c);
+    group.eew64 = 1'b1;
+    for (int j = 0; j < SorterWidth; j++) begin
+      group.elems[j].valid = 1'b1;
+      group.elems[j].addr  = WinBase + 8 * $urandom_range(int'(WinSize / 8) - 1, 0);
+      group.elems[j].elem  = elem_t'(j);
+    end
+    return group;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && load_on) begin
+      if (st_ready[0]) intake_store++;
+      if (ld_ready != '0) intake_load++;
+      if (!u_drain.u_grp.room_o) queue_full++;
+    end
+  end
+
+  always @(posedge clk) begin
+    logic [NumCtx-1:0] took;
+    took = ld_valid & ld_ready;
+    #0.1;
+    for (int c = 1; c < NumCtx; c++) begin
+      if (!load_on) begin
+        ld_valid[c] = 1'b0;
+      end else if (!ld_valid[c] || took[c]) begin
+        ld_valid[c] = 1'b1;
+        ld[c] = load_group(c);
+      end
+    end
+  end
 
   // Give up on a hang
   always @(posedge clk) begin
@@ -397,7 +483,7 @@ module sph_store_tb;
     end
   endfunction
 
-  task automatic run_store(int number, moq_idx_t moq, inout rob_idx_t rob);
+  task automatic run_store(int number, moq_idx_t moq, bit scatter, inout rob_idx_t rob);
     store_t st;
     int size;
     int isize;
@@ -421,13 +507,23 @@ module sph_store_tb;
     endcase
     st.lmul = 1 << $urandom_range(1, 0);
     if (st.mode inside {MemIdxOrd, MemIdxUnord} && st.sew == 32 && st.ieew == 64) st.lmul = 1;
+    if (scatter) begin
+      st.mode = $urandom_range(1, 0) ? MemIdxOrd : MemIdxUnord;
+      st.sew  = 32;
+      st.ieew = 32;
+      st.lmul = Small ? 4 : 2;
+    end
     size = st.sew / 8;
     isize = st.ieew / 8;
     epr = RegBytes / size;
-    st.vl = $urandom_range(epr * st.lmul, 1);
+    st.vl = scatter ? epr * st.lmul : $urandom_range(epr * st.lmul, 1);
     st.vstart = ($urandom_range(4, 0) == 0) ? $urandom_range(st.vl - 1, 0) : 0;
     st.masked = ($urandom_range(2, 0) == 0);
-    region = number + 1;
+    if (scatter) begin
+      st.vstart = 0;
+      st.masked = 1'b0;
+    end
+    region  = number + 1;
     st.base = WinBase + Region * region;
 
     // Keep strided elements inside the store's own region
@@ -507,7 +603,7 @@ module sph_store_tb;
       end
       disp_uop = '0;
       disp_uop.ctx = '0;
-      disp_uop.epoch = '0;
+      disp_uop.epoch = epoch[0];
       disp_uop.rob = rob;
       disp_uop.op = OpStore;
       disp_uop.fu = FuStore;
@@ -527,6 +623,7 @@ module sph_store_tb;
           xfer[g] = '0;
           xfer[g].valid = 1'b1;
           xfer[g].rob = rob;
+          xfer[g].epoch = epoch[0];
           if (r < RowsPerReg) begin
             xfer[g].kind = XferStore;
             xfer[g].row  = row_t'(r);
@@ -583,7 +680,7 @@ module sph_store_tb;
       cfg[c].enable = (c == 0);
       cfg[c].win_base = WinBase;
       cfg[c].win_bound = WinBase + WinSize;
-      cfg[c].weight = 4'd1;
+      cfg[c].weight = (c == 0) ? 4'd1 : 4'(LoadWeight);
       cfg[c].burst_credit = 8'd32;
       cfg[c].wrtrk_min = 7'd4;
       cfg[c].wrtrk_cap = 7'(NumWrTrk - 4 * NumCtx);
@@ -600,6 +697,9 @@ module sph_store_tb;
     look_moq = '0;
     mem_descs = '0;
     look_uop = '0;
+    ld_valid = '0;
+    ld = '0;
+    drain_hold = 1'b0;
     aw_ready = '0;
     w_ready = '0;
     b_valid = '0;
@@ -616,12 +716,58 @@ module sph_store_tb;
         @(posedge clk);
         #0.2;
       end
-      run_store(n, moq_idx_t'(n), rob);
+      run_store(n, moq_idx_t'(n), 1'b0, rob);
       if (n % 10 == 9) begin
         $display("[%0t] %0d stores committed, %0d writes", $time, n + 1, writes);
         $fflush();
       end
     end
+
+    // Scatter of the weight-1 context beside load groups of every other context at weight 8
+    $display("[%0t] %0d scatters beside strided load groups of %0d contexts", $time, NumScatters,
+             NumCtx - 1);
+    $fflush();
+    // Commit each scatter whole before the drain sees it, so that its groups wait at once
+    while (u_sdb.valid_q != '0) @(posedge clk);
+    #0.2;
+    load_on = 1'b1;
+    cfg[0].sdb_cap = 5'(NumSdbSlots - 3);
+    cfg[0].burst_credit = 8'd1;
+    for (int n = NumStores; n < NumStores + NumScatters; n++) begin
+      while (moq_busy[n%MoqEntries] != 0) begin
+        @(posedge clk);
+        #0.2;
+      end
+      drain_hold = 1'b1;
+      run_store(n, moq_idx_t'(n), 1'b1, rob);
+      drain_hold = 1'b0;
+
+      // Flush the context once a group of every other scatter has entered the sorter
+      if (n % 2 == 0) begin
+        do @(posedge clk); while (!(st_valid[0] && st_ready[0]));
+        #0.2;
+        flush = '0;
+        flush.valid = 1'b1;
+        flush.ctx = '0;
+        epoch[0] = epoch[0] + 1'b1;
+        @(posedge clk);
+        #0.2;
+        flush = '0;
+        flushes++;
+      end
+      do begin
+        @(posedge clk);
+        #0.2;
+      end while (head_valid[0]);
+    end
+    while (u_sdb.valid_q != '0) @(posedge clk);
+    load_on = 1'b0;
+    $display(
+        "[%0t] intake gave %0d groups to the drain and %0d to loads, sorter queue full in %0d cycles, %0d flushes",
+        $time, intake_store, intake_load, queue_full, flushes);
+    if (queue_full == 0) fail("the drain never filled its sorter queue, so no read was withheld");
+    if (intake_load < 4 * intake_store)
+      fail("the load groups did not crowd out the drain at the intake");
 
     $display("[%0t] every store committed", $time);
     $fflush();
