@@ -613,33 +613,50 @@ plan only. No fault was shown in the transfer row change.
        the flush's rule drops every transfer of an old epoch, so the groups
        would be lost and the store would never finish.
      - Serious, wrong data and hang
-     - Not changed in the plan yet. The sorter and the store group buffer
-       keep store groups through a flush of their context.
-     - ``flush_keeps_committed_store`` covers a unit-stride store only.
-       No test flushes a context while its scatter has groups in the
-       sorter.
+     - The RTL as built already exempts the drain. No receiver of drain
+       reads, sorter store groups, the store group buffer, offer queues or
+       staging compares an epoch, and the LSQ raises no stale indication
+       for them. The rule is now a row of the flush table in the
+       microarchitecture guide and is stated in the drain section of the
+       memory-ordering guide.
+     - ``make test-store`` flushes the drain's context 8 times while
+       scatter groups are in the drain and the sorter, and memory must
+       match the reference. A copy whose sorter drops store groups on a
+       flush fails it. ``flush_keeps_committed_store`` covers a unit-stride
+       store at the top level. No top-level test yet flushes a context
+       while its scatter has groups in the sorter.
    * - R2
      - A ``vsuxei64`` of one group, then a ``vle64`` of the same line. The
        store counts as drained once its group is read, but its burst is
        counted only when it reaches an offer queue about 16 cycles later,
        so the load can pass it.
      - Serious, wrong data
-     - Not fixed. A group should be counted from its drain read until its
-       last line enters an offer queue.
-     - Not covered yet.
+     - The RTL as built counts a strided or indexed micro-op as drained
+       only when the line poster has retired its last group, that is when
+       every line of it has entered an offer queue. The document text that
+       said "once its last group has been read" is corrected, and the rule
+       and its effect at the ports are stated in the drain section.
+     - ``sph_lsq_drain_check`` asserts in every top-level test that a
+       store counted as finished has no group between its drain read and
+       the offer queues. No top-level test yet runs the directed case.
    * - R3
      - A weight-1 drain beside three weight-8 strided load streams. The
        drain may read until 16 groups are unposted, but only 4 fit in its
        queue in front of the sorter.
      - Serious, wrong data
-     - Not changed in the plan. Whether the RTL stalls the read has not
-       been checked against this case.
-     - Not covered yet.
+     - The RTL as built withholds the read while stages 1 and 2 and the
+       queue hold 4 groups, beside the 16-group credit. The rule is now in
+       the drain section.
+     - ``sph_lsq_drain_grp_check`` asserts that the queue never overflows
+       and that no group is read without room. ``make test-store`` drains
+       16 weight-1 scatters beside weight-8 load groups at the intake and
+       checks that the queue fills. A copy without the withhold fails it.
    * - R4
      - An indexed load group that waits at the shared index reader's output
        for its context's intake turn holds the reader for every context.
      - Moderate, isolation
-     - Not fixed. One output register per context would free the reader.
+     - Not fixed in this release. One output register per context would
+       free the reader.
      - Not covered yet.
    * - R5
      - The drain rate tests include the pipeline fill in their window, and

@@ -588,10 +588,20 @@ index span together.
 Behind the sorter every context has a store group buffer of
 ``StGroupDepth`` (16) groups, and the drain keeps each group's data in a
 data buffer of the same depth until the line poster takes the group. A
-drain reads a group only while fewer than 16 of its groups have been read
-and not yet taken by the poster, so every group that enters the sorter has
-its place behind it, and the sorter never waits for a drain. The sorter keeps store groups
-through a flush of their context, because they belong to committed stores.
+drain requests the read port for a group only while both of these hold:
+
+* fewer than 16 of its groups have been read and not yet taken by the
+  poster, so every group that enters the sorter has its place behind it and
+  the sorter never waits for a drain;
+* its groups in stages 1 and 2 and in its sorter queue number fewer than
+  ``StQueueDepth`` (4), so stages 0 to 2 and the queue never hold more than
+  4 groups together and the group being read always finds room in the
+  queue.
+
+A drain that rarely wins the sorter intake therefore stops reading once 4 of
+its groups wait in front of the sorter, and it starts again in the cycle
+after the intake takes one. No group is dropped and stages 1 and 2 never
+stall.
 
 .. list-table:: Drain stages of one group
    :header-rows: 1
@@ -628,10 +638,41 @@ order: the lines of one group in ascending address, groups in element
 order, and micro-ops in commit order. A burst of the line cutter waits
 until every group of older micro-ops of its context has left the sorter and
 the store group buffer, because the byte holds below see only writes that
-already wait for their B. The memory-order queue counts a burst from the
-cycle it enters an offer queue until its B response, so a store is never
-finished while one of its bursts still waits in the drain. A strided or
-indexed micro-op is counted as drained once its last group has been read.
+already wait for their B.
+
+A store stays unfinished from its commit until its last B response, with
+no gap while its writes move from the drain to the write ports. The
+memory-order queue of the context keeps two counts for every store entry:
+its drained micro-ops and its bursts in flight. A burst is counted from the
+cycle it enters an offer queue until its B response. A unit-stride,
+whole-register or mask micro-op is counted as drained when the line cutter
+has placed its last burst in an offer queue. A strided or indexed micro-op
+is counted as drained only when every line of its last group has entered an
+offer queue, which the line poster reports once it retires that group.
+Its groups are therefore covered from their drain read, through the sorter
+and the store group buffer, until their lines are counted as bursts. The
+store is finished when all its micro-ops are drained and no burst of it is
+in flight.
+
+You can observe the rule at the ports. The range of a strided or indexed
+store is unknown to the loads, so a younger load of the same context,
+whatever its range, sends no AR until the B response of the store's last
+write has returned, and a younger fence of the context completes only after
+that B. With reads and B responses at the memory model's shortest latency,
+a ``vsuxei64.v`` of one group to line X followed by a ``vle64.v`` of line X
+must return the stored data. ``sph_lsq_drain_check`` asserts that a store
+counted as finished has no group between its drain read and the offer
+queues, and ``sph_lsq_drain_grp_check`` asserts that the sorter queue never
+overflows and that no group is read without room for it.
+
+A flush of the context leaves the drain alone, because everything in it
+belongs to committed stores. The drain's reads, its groups in the sorter,
+the store group buffer, the offer queues and write staging are never
+dropped on an epoch check, and they do not raise ``lsq_ctu_stale``, so a
+draining store neither loses elements nor holds off the context's next
+trap (see Work of the old epoch around a flush in the microarchitecture
+guide). The store
+finishes with its last B response as it would without the flush.
 
 Write ordering
 ~~~~~~~~~~~~~~
@@ -750,15 +791,49 @@ build) cover one single-beat burst a cycle.
 
 The store path also has a testbench of its own (``dv/unit/store``), which
 ``make test-store`` runs on both builds in both simulators. It connects the
-store data buffer, one drain, the sorter and the write ports, and sends 60
-random stores: unit-stride, strided and ordered and unordered indexed, at
-SEW 32 and 64 and index EEW 32 and 64, LMUL 1 and 2, with random vl,
-vstart, masks (all-masked ones included), strides and repeated indices. It
-sends the transfer rows and masks itself, commits each micro-op once the
-buffer reports it complete, and answers writes with B responses in random
-order, writing memory only at the B. Its reference writes the active
-elements in ascending order. Memory must match the reference byte for byte,
-and an all-masked store must produce no AW.
+store data buffer, one drain, the sorter intake, the sorter and the write
+ports, and sends 60 random stores: unit-stride, strided and ordered and
+unordered indexed, at SEW 32 and 64 and index EEW 32 and 64, LMUL 1 and 2,
+with random vl, vstart, masks (all-masked ones included), strides and
+repeated indices. It sends the transfer rows and masks itself, commits each
+micro-op once the buffer reports it complete, and answers writes with B
+responses in random order, writing memory only at the B. Its reference
+writes the active elements in ascending order. Memory must match the
+reference byte for byte, and an all-masked store must produce no AW.
+
+It then sends 16 indexed stores of 128 elements at SEW 32 (LMUL 4 in the
+small build, LMUL 2 in the large build) from the drain's context at weight 1
+and burst credit 1, while every other context offers a strided load group
+to the intake in every cycle at weight 8. Each store is committed whole
+before the drain may take it, so its 8 or 16 groups wait at once. After
+every second of these stores is released, the testbench flushes the drain's
+context in the cycle after the intake takes one of the store's groups, so
+the flush meets groups in the drain, the sorter and the store group buffer.
+The test fails if the sorter queue is never full, if the loads take fewer
+than four times as many intake grants as the drain, or if memory differs
+from the reference. ``sph_lsq_drain_grp_check`` runs throughout.
+``sph_lsq_drain_check`` needs the memory-order queue, which this testbench
+does not contain, so it runs in the top-level tests only. In the simulator
+with seed 1 the test gave these counts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Intake grants to the drain
+     - Intake grants to loads
+     - Cycles with the sorter queue full
+     - Flushes
+   * - Small
+     - 126
+     - 3,904
+     - 36
+     - 8
+   * - Large
+     - 252
+     - 6,049
+     - 6,005
+     - 8
 
 On both builds, in the simulator and in Verilator, ``drain_independent``
 passes. In the large build context 1's fence completes 175 cycles after its

@@ -757,8 +757,8 @@ Reports carry the epoch of their micro-op. The CTU ignores reports whose
 epoch is not the context's current one.
 
 The lane groups, the XLU and the LSQ each raise ``*_ctu_stale[ctx]`` while
-they hold anything of the context (a row in a pipeline, a job, a sorter
-group, a write to the VRF or a report) whose epoch is not the context's
+they hold anything of the context (a row in a pipeline, a job, a load
+group in the sorter, a write to the VRF or a report) whose epoch is not the context's
 current one in their own flush stage. The CTU registers these inputs and
 takes no trap of a context while any of them is raised, nor in the two
 cycles after it flushed that context, which is how long the flush and the
@@ -834,6 +834,14 @@ or not the CTU saw it:
        tracker of the context.
    * - A unit sends a report of the old epoch in ``T+1`` or later.
      - The CTU ignores it.
+   * - A committed store of the context is draining: drain reads, store
+       groups in the sorter, the store group buffer, offer queues and write
+       staging.
+     - Kept and written to memory. This traffic is exempt from the epoch
+       rule. No receiver drops it on an epoch check, it does not count in
+       ``*_ctu_stale``, and its memory-order entry survives the flush, so
+       the store finishes with its last B response and the context's next
+       trap does not wait for it.
 
 Rename grants nothing of a flushed context in the cycle of its flush, and
 decode sends no descriptor of it, so the issue unit starts the new epoch in
