@@ -813,8 +813,8 @@ The test fails if the sorter queue is never full, if the loads take fewer
 than four times as many intake grants as the drain, or if memory differs
 from the reference. ``sph_lsq_drain_grp_check`` runs throughout.
 ``sph_lsq_drain_check`` needs the memory-order queue, which this testbench
-does not contain, so it runs in the top-level tests only. In the simulator
-with seed 1 the test gave these counts:
+does not contain, so it runs in the top-level tests only. ``make
+test-store`` gave these counts in the simulator with seed 1:
 
 .. list-table::
    :header-rows: 1
