@@ -29,6 +29,8 @@ rtl/sph_lsq.sv
 rtl/check/sph_isc_check.sv
 rtl/check/sph_lsq_check.sv
 rtl/check/sph_lsq_moq_check.sv
+rtl/check/sph_lsq_drain_check.sv
+rtl/check/sph_lsq_drain_grp_check.sv
 rtl/check/sph_lsq_wrport_check.sv
 rtl/check/sph_lsq_sdb_check.sv
 rtl/check/sph_lsq_sdb_credit_check.sv
