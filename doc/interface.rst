@@ -506,9 +506,11 @@ the credit an idle context keeps for a burst when it wakes.
 Shared physical registers that hold a context's architectural state are
 moved back into its free private registers by copy micro-ops, also while
 the context is idle, so an idle context ends up holding no shared register
-once its private registers can take its state. Copies are renamed only in
-cycles in which rename has nothing else to send, and they add nothing to
-ELEMOPS or DSTALL (see Copy micro-ops in the microarchitecture guide).
+once its private registers can take its state. Copies take at most one
+rename cycle in eight from other work, and they add nothing to ELEMOPS or
+DSTALL. A disabled context sends no copies and keeps its shared registers.
+The microarchitecture guide gives the bound on the return (see Copy
+micro-ops).
 
 A write that would make the sum of enabled contexts' minimums exceed a
 resource, or sets a read-tracker minimum below 8 or a store-slot minimum below

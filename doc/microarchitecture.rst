@@ -379,10 +379,10 @@ the elements whose mask bit is set and keeps the rest from the first. When
 vs1 is vd, the first moves vs1 and the second (``OpMergeInv``) moves vs2
 where the mask bit is clear, because the XLU sends it the inverted mask
 bits. Either way no micro-op reads a source after vd has been renamed, and
-the commit of the second frees the register of the first. Both micro-ops
-count their body in the element-operation counter, so a merge adds twice its
-body to ELEMOPS where it should add it once (a known issue, which
-``merge_elemops`` shows). In both micro-ops the
+the commit of the second frees the register of the first. Only the first
+micro-op counts its body in the element-operation counter. The second
+(``OpMerge`` or ``OpMergeInv``) has ``elem_ops`` 0, so a merge adds its body
+to ELEMOPS once. In both micro-ops the
 register that is moved travels in the micro-op's ``vs1`` field, whichever
 architectural source it is, and ``vfmerge.vfm`` is the same pair with the FP
 scalar.
@@ -440,21 +440,42 @@ picks the lowest-numbered candidate of each context from its flops, a cycle
 ahead of the copy, and drops that choice when the context's speculative map
 changes in the same cycle.
 
-A copy of context ``c`` is renamed only in a cycle in which all of the
-following hold:
+A copy of context ``c`` is ready when all of the following hold:
 
-* no cracked micro-op of any context is granted, so a copy only fills a
-  rename cycle that would otherwise be empty,
-* context ``c`` has no cracked micro-op waiting at rename,
+* ``c`` is enabled (CTRL bit 0),
+* ``c`` has no cracked micro-op waiting at rename,
 * ``c`` has a free private register and a free ROB entry,
 * every RS bank has an entry for ``c`` inside its minimum
   (``rs_issue_ready[g][c]`` set and ``rs_issue_shared[g][c]`` clear), and
 * ``ctu_all_flush`` does not name ``c``.
 
-A copy therefore never takes a shared register, a shared RS entry or a
-shared store data slot, and never delays a cracked micro-op at rename. When
-several contexts have a copy ready, the lowest-numbered one is taken. A
-context whose RS minimum is 0 in some bank sends no copies.
+Rename sends a ready copy in any cycle in which the arbiter grants no
+cracked micro-op, and in every copy slot. A copy slot is one cycle in eight,
+counted from reset. In a slot a ready copy goes ahead of the arbiter's
+grant, which is not taken and costs its context no credit. A slot in which
+no copy is ready is an ordinary rename cycle. When several contexts have a
+copy ready, they take turns, starting after the context that sent the last
+copy. A copy therefore never takes a shared register, a shared RS entry or a
+shared store data slot, and copies take at most one rename cycle in eight
+from cracked micro-ops. A context whose RS minimum is 0 in some bank sends
+no copies.
+
+A disabled context sends no copies, because its minimums are not reserved
+and the sum check on the minimums counts only enabled contexts. An RS entry
+inside a disabled context's own minimum can therefore be one that an enabled
+context's unused minimum depends on. A disabled context keeps its shared
+registers until it is enabled again.
+
+Take an enabled context that holds ``S`` shared registers as architectural
+state, has no micro-op waiting at rename, and commits its last micro-op in
+flight in cycle ``T``. Its RS minimum is at least 1 in every bank. While the
+other contexts keep rename busy with micro-ops that use no lane group
+(``vset*``, and instructions at vl 0 whose micro-ops are all dropped), all
+``S`` of its shared registers are back in the shared free list by cycle
+``T + 8 x S + 64``. When several contexts send copies at once, ``S`` is the
+sum of the shared registers that they hold. While other contexts also have
+rows in the lane groups, each copy waits in addition for its rows to be
+selected by weight in every RS bank, and this bound does not apply.
 
 The copy is an ordinary micro-op on ``issue_all_uop``:
 
