@@ -42,6 +42,7 @@ module sph_issue_rename
   localparam int PrivIdxW = $clog2(PrivRegsPerCtx);
   localparam int SharedIdxW = $clog2(NumSharedRegs);
   localparam int SharedCntW = $clog2(NumSharedRegs + 1);
+  localparam int CopySlotW = 3;
 
   typedef logic [PrivRegsPerCtx-1:0] priv_vec_t;
   typedef logic [NumSharedRegs-1:0] shared_vec_t;
@@ -157,14 +158,17 @@ module sph_issue_rename
   weight_t [NumCtx-1:0] weight_q;
   logic [NumCtx-1:0][CreditW-1:0] burst_q;
   logic [NumCtx-1:0][SharedCntW-1:0] shared_cap_q;
+  logic [NumCtx-1:0] enable_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       weight_q <= '0;
       burst_q <= '0;
       shared_cap_q <= '0;
+      enable_q <= '0;
     end else begin
       for (int c = 0; c < NumCtx; c++) begin
+        enable_q[c] <= cfg_all_ctx_i[c].enable;
         weight_q[c] <= (cfg_all_ctx_i[c].weight == '0) ? weight_t'(1) : cfg_all_ctx_i[c].weight;
         burst_q[c] <= cfg_all_ctx_i[c].burst_credit;
         shared_cap_q[c] <= cfg_all_ctx_i[c].preg_shared_cap[SharedCntW-1:0];
@@ -290,6 +294,8 @@ module sph_issue_rename
   weight_t [NumCtx-1:0] arb_weight;
   logic [NumCtx-1:0][CreditW-1:0] arb_burst;
   logic [NumCtx-1:0] arb_grant;
+  logic arb_valid;
+  logic copy_force;
   logic dispatch;
   ctx_t sel_ctx;
 
@@ -316,10 +322,12 @@ module sph_issue_rename
       .burst_i      (arb_burst),
       .credit_o     (arb_credit),
       .grant_o      (arb_grant),
-      .grant_valid_o(dispatch),
+      .grant_valid_o(arb_valid),
       .grant_idx_o  (sel_ctx),
       .advance_i    (dispatch)
   );
+
+  assign dispatch = arb_valid && !copy_force;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -380,14 +388,30 @@ module sph_issue_rename
     end
   end
 
-  // Send a copy only in a cycle that no cracked micro-op takes
+  // Count the rename cycles between copy slots
+  logic [CopySlotW-1:0] slot_count_q;
+  logic copy_slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_count_q <= '0;
+    end else begin
+      slot_count_q <= slot_count_q + CopySlotW'(1);
+    end
+  end
+
+  assign copy_slot = (slot_count_q == '0);
+
+  // Send a copy in an empty cycle or in a copy slot
   // A copy uses only the context's own resources: a private register, a ROB entry and an entry
-  // inside its minimum in every RS bank.
+  // inside its minimum in every RS bank. A disabled context sends none, because its minimums
+  // are not reserved and an entry that it took could be one that an enabled context relies on.
   logic [NumCtx-1:0] rs_own_ok;
   logic [NumCtx-1:0] copy_req;
   logic [NumCtx-1:0] copy_grant;
   logic copy_live;
   ctx_t copy_ctx;
+  ctx_t copy_last_q;
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
@@ -395,20 +419,33 @@ module sph_issue_rename
       for (int g = 0; g < NumLg; g++) begin
         rs_own_ok[c] = rs_own_ok[c] && rs_issue_ready_i[g][c] && !rs_issue_shared_i[g][c];
       end
-      copy_req[c] = copy_valid_q[c] && !crack_valid_i[c] && priv_any[c] &&
+      copy_req[c] = copy_valid_q[c] && enable_q[c] && !crack_valid_i[c] && priv_any[c] &&
           !ctu_issue_rob_full_i[c] && rs_own_ok[c] && !flush_i[c];
     end
   end
 
+  // Take contexts in turn after the last one that copied
   always_comb begin
-    copy_ctx = '0;
-    for (int c = NumCtx - 1; c >= 0; c--) begin
-      if (copy_req[c]) copy_ctx = ctx_t'(c);
+    copy_ctx = copy_last_q;
+    for (int k = NumCtx; k >= 1; k--) begin
+      logic [CtxW:0] idx;
+      idx = {1'b0, copy_last_q} + (CtxW + 1)'(k);
+      if (idx >= (CtxW + 1)'(NumCtx)) idx = idx - (CtxW + 1)'(NumCtx);
+      if (copy_req[idx[CtxW-1:0]]) copy_ctx = idx[CtxW-1:0];
     end
   end
 
-  assign copy_live  = !dispatch && (|copy_req);
+  assign copy_force = copy_slot && (|copy_req);
+  assign copy_live  = (|copy_req) && (copy_slot || !arb_valid);
   assign copy_grant = copy_live ? (NumCtx'(1) << copy_ctx) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_last_q <= ctx_t'(NumCtx - 1);
+    end else if (copy_live) begin
+      copy_last_q <= copy_ctx;
+    end
+  end
 
   // Build the dispatched micro-op
   crack_uop_t sel;

@@ -41,6 +41,11 @@ module sph_issue_check
     input logic  grant_alloc_i,
     input preg_t grant_preg_i,
 
+    // Copy micro-ops
+    input logic [NumCtx-1:0] copy_ready_i,
+    input logic [NumCtx-1:0] copy_grant_i,
+    input logic [NumCtx-1:0] copy_enable_i,
+
     // Rename state
     input logic [NumCtx-1:0] take_i,
     input preg_t [NumCtx-1:0][NumArchRegs-1:0] rat_i,
@@ -186,6 +191,31 @@ module sph_issue_check
   assert property (!foreign_map)
   else $error("map names a register that its context does not own");
 
+  // Copies come from enabled contexts only
+  assert property ((copy_grant_i & ~copy_enable_i) == '0)
+  else $error("copy micro-op sent by a disabled context");
+
+  // Serve a ready copy within one copy slot per context
+  localparam int CopyWaitMax = 8 * NumCtx;
+
+  logic [NumCtx-1:0][$clog2(CopyWaitMax+1)-1:0] copy_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_wait_q <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        if (copy_ready_i[c] && !copy_grant_i[c]) copy_wait_q[c] <= copy_wait_q[c] + 1'b1;
+        else copy_wait_q[c] <= '0;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NumCtx; c++) begin : gen_copy
+    assert property (int'(copy_wait_q[c]) < CopyWaitMax)
+    else $error("ready copy micro-op passed over for too many cycles");
+  end
+
   // Core issue channel protocol
   // Between a trap and its acknowledge the core may withdraw an offer, so the hold rule is off there.
   logic [NumCtx-1:0] trap_wait_q;
@@ -259,6 +289,9 @@ bind sph_issue sph_issue_check u_issue_check (
     .grant_store_i     (!u_rename.copy_live && u_rename.sel.store),
     .grant_alloc_i     (u_rename.copy_live || (u_rename.dispatch_live && u_rename.sel.vd_valid)),
     .grant_preg_i      (u_rename.copy_live ? u_rename.new_vd[u_rename.copy_ctx] : u_rename.sel_vd),
+    .copy_ready_i      (u_rename.copy_req),
+    .copy_grant_i      (u_rename.copy_grant),
+    .copy_enable_i     (u_rename.enable_q),
     .take_i            (crack_take),
     .rat_i             (u_rename.rat_q),
     .priv_free_i       (u_rename.priv_free_q),
