@@ -525,8 +525,9 @@ meeting its own flush).
 On this release's RTL the small build in the simulator (seed 1) passes
 ``window_staged``, ``whole_store_bytes``, ``fred_random``, ``fred_two_ctx``,
 ``sorter_store_strided``, ``scatter_zero_fill``, ``flush_busy_front`` and
-``fault_mid_vector``. ``merge_elemops`` fails and is listed as a known issue
-(six merges at vl 3 add 36 to ELEMOPS where the model adds 18). On the RTL
+``fault_mid_vector``. ``merge_elemops`` passes in the simulator on both
+builds (seed 1), now that the second micro-op of each merge counts nothing
+in ELEMOPS. On the RTL
 before this release's merges the small build in Verilator passed
 ``ctx_disable`` and ``sorter_hold_rate`` (the gathers kept 0.532 AR per cycle
 beside the held scatter against 0.536 alone, 99.2%). The large build and the

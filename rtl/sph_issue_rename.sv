@@ -601,11 +601,16 @@ module sph_issue_rename
     end
   end
 
+  // Count a merge once, on its first micro-op
+  logic stage_merge;
+
+  assign stage_merge = stage_uop_q.op inside {OpMerge, OpMergeInv};
+
   always_comb begin
     issue_all_uop_o = stage_uop_q;
     issue_ctu_alloc_o = stage_alloc_q;
     issue_ctu_alloc_o.valid = stage_valid_q;
-    issue_ctu_alloc_o.elem_ops = stage_copy_q ? '0 :
+    issue_ctu_alloc_o.elem_ops = (stage_copy_q || stage_merge) ? '0 :
         ElemOpsW'(stage_uop_q.body_end - stage_uop_q.body_start);
   end
 
