@@ -671,15 +671,21 @@ plan only. No fault was shown in the transfer row change.
      - Two contexts keep rename busy every cycle with ``vsetvli``, and an
        idle context never gets a cycle for its copy micro-ops.
      - Moderate, stated rule and isolation
-     - Not fixed. Copies should request rename by weight or get a
-       reserved cycle, with a stated bound.
-     - Not covered yet.
+     - A ready copy goes ahead of cracked micro-ops in one rename cycle in
+       eight, the contexts with copies taking turns. The microarchitecture
+       guide states the bound on the return of ``S`` shared registers.
+     - An issue checker assertion fails when a ready copy waits 8 cycles
+       for each context of the build. No test keeps rename busy beside an
+       idle context yet, so the bound is not measured, and
+       ``iso_shared_return`` is a known issue.
    * - R9
      - A disabled context's copy micro-op takes an RS entry inside an
        enabled context's unused minimum.
      - Moderate, isolation
-     - Not fixed. A disabled context should send no copies.
-     - Not covered yet.
+     - A disabled context sends no copies and keeps its shared registers
+       until it is enabled again.
+     - An issue checker assertion fails on a copy of a disabled context.
+       No test disables a context that holds shared registers.
    * - R10
      - The reduction latency test asks the small build for 512 elements at
        SEW 64 and LMUL 8, past its VLMAX of 128.

@@ -86,7 +86,7 @@ release's RTL where a run finished:
      - Worst path
      - Make target
    * - ``sph_issue``
-     - +41
+     - +22
      - decode's descriptor valid, from the issue channel
      - ``make synth-unit-sph_issue``
    * - ``sph_ctu``
