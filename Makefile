@@ -24,7 +24,7 @@ VERILATOR_COVERAGE ?= verilator_coverage
 SLANG ?= slang
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall lint/verilator.vlt --top-module sph_vpu
 VERILATOR_TB := $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal \
-	-Wno-lint -Wno-style --top-module sph_tb -CFLAGS -O1 -x-assign unique -x-initial unique
+	-Wno-lint -Wno-style --top-module sph_tb -MAKEFLAGS OPT_FAST=-O1 -x-assign unique -x-initial unique
 
 .PHONY: all ci lint lint-format test test-header test-fpu test-store test-lane-group test-isc test-lsq-load test-verilator test-sim elab coverage clean coalescing formal \
 	$(addprefix test-verilator-,$(BUILDS)) $(addprefix test-sim-,$(BUILDS)) $(addprefix lint-,$(BUILDS)) \
@@ -32,19 +32,30 @@ VERILATOR_TB := $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal \
 
 all: ci
 
-# CI runs lint, the tests with coverage recorded on one build and elab, with the proofs and the
-# mutants beside them on a few cores of their own, because the testbench builds leave most cores idle
-SIDE_JOBS ?= 3
+# CI runs its checks in lanes side by side, each with a few jobs, because every testbench build
+# ends in a long single-threaded compile. Coverage is reported once every lane has left its data.
+CI_JOBS ?= 2
+CI_JOBS_verilator-large ?= 4
+CI_JOBS_verilator-small ?= 4
+CI_LANES := checks sim verilator-large verilator-small proofs
+CI_checks := lint elab test-header test-fpu test-store test-lane-group test-isc test-lsq-load
+CI_sim := test-sim
+CI_verilator-large := test-verilator-large
+CI_verilator-small := test-verilator-small
+CI_proofs := formal mutants
 
 ci:
-	@rm -rf $(BUILD)/results $(COV_DAT_DIR)
-	@mkdir -p $(BUILD)/results
-	@echo "ci: proofs and mutants run beside the tests, logged to $(BUILD)/proofs_mutants.log"
-	@( $(MAKE) --no-print-directory formal mutants JOBS=$(SIDE_JOBS) > $(BUILD)/proofs_mutants.log 2>&1; \
-	  echo $$? > $(BUILD)/proofs_mutants.status ) & \
-	status=0; $(MAKE) lint test coverage-report elab || status=1; \
-	wait; echo "ci: proofs and mutants"; cat $(BUILD)/proofs_mutants.log; \
-	[ "$$(cat $(BUILD)/proofs_mutants.status 2>/dev/null)" = 0 ] || status=1; \
+	@rm -rf $(BUILD)/results $(BUILD)/ci $(COV_DAT_DIR)
+	@mkdir -p $(BUILD)/results $(BUILD)/ci
+	@echo "ci: lanes $(CI_LANES) side by side"
+	@$(foreach lane,$(CI_LANES),( $(MAKE) -k --no-print-directory JOBS=$(or $(CI_JOBS_$(lane)),$(CI_JOBS)) $(CI_$(lane)); \
+	  echo $$? > $(BUILD)/ci/$(lane).status ) 2>&1 | sed -u 's/^/$(lane): /' & ) \
+	wait; status=0; \
+	for lane in $(CI_LANES); do \
+	  result=$$(cat $(BUILD)/ci/$$lane.status 2>/dev/null); \
+	  echo "ci: lane $$lane exit $${result:-missing}"; [ "$$result" = 0 ] || status=1; \
+	done; \
+	$(MAKE) --no-print-directory coverage-report || status=1; \
 	$(PYTHON) dv/summary.py $(BUILD)/results; exit $$status
 
 # Lint both builds and check the formatting
@@ -88,7 +99,7 @@ FPU_TB_F := dv/unit/fpu/sph_fpu_tb.f
 FPU_VECTORS := dv/tests/cases/fpu/fma.vec dv/tests/cases/fpu/fmisc.vec
 FPU_SEED ?= 1
 VERILATOR_FPU := $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint \
-	-Wno-style --top-module sph_fpu_tb -CFLAGS -O1 -x-assign unique -x-initial unique
+	-Wno-style --top-module sph_fpu_tb -MAKEFLAGS OPT_FAST=-O1 -x-assign unique -x-initial unique
 
 $(FPU_VECTORS):
 	$(PYTHON) dv/unit/fpu/gen_vectors.py --out dv/tests/cases/fpu
@@ -111,7 +122,7 @@ STORE_SEED ?= 1
 DEFINE_large :=
 DEFINE_small := +define+SPH_BUILD_SMALL
 VERILATOR_STORE := $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint \
-	-Wno-style --top-module sph_store_tb -CFLAGS -O1 -x-assign unique -x-initial unique
+	-Wno-style --top-module sph_store_tb -MAKEFLAGS OPT_FAST=-O1 -x-assign unique -x-initial unique
 
 test-store: $(addprefix test-store-,$(BUILDS))
 	@mkdir -p $(BUILD)/results && echo "$(words $(BUILDS) $(BUILDS)) 0" > $(BUILD)/results/store.txt
@@ -167,7 +178,7 @@ UNIT_SEEDS ?= 1
 UNIT_TOP_isc := sph_isc_tb
 UNIT_TOP_lsq_load := sph_lsq_load_tb
 VERILATOR_UNIT := $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint \
-	-Wno-style -CFLAGS -O1 -x-assign unique -x-initial unique
+	-Wno-style -MAKEFLAGS OPT_FAST=-O1 -x-assign unique -x-initial unique
 
 test-isc: $(addprefix test-unit-isc-,$(BUILDS))
 
