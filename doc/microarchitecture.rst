@@ -142,9 +142,12 @@ every tail does. ``vs<n>r.v`` stores n x VLEN / 8 bytes whatever vl and
 vtype are, also while vill is set, and needs vs3 aligned to n. vstart counts
 bytes for all three. ``vlm.v`` and ``vsm.v`` take any byte address.
 ``vmv.s.x`` and ``vfmv.s.f`` write element 0 only when vl is above 0 and
-vstart is 0. ``vfredusum`` adds in element order exactly as ``vfredosum``
-does, so both give the same result. FP reductions accrue the flags of every
-add or compare into the instruction's completion response.
+vstart is 0. ``vfredosum`` adds in element order. ``vfredusum``,
+``vfredmin`` and ``vfredmax`` combine their elements in the tree order given
+in the cross-lane unit section ("Unordered FP reductions"), which you must
+follow to reproduce a ``vfredusum`` result bit for bit. FP reductions accrue
+the flags of every add or compare into the instruction's completion
+response.
 
 Register layout
 ---------------
@@ -736,14 +739,121 @@ accumulator in the next cycle. SEW 32 elements are sign-extended (zero
 extended for ``vredminu`` and ``vredmaxu``), so one 64-bit datapath serves
 both SEWs.
 
-FP reductions are sequential. A context's row waits in its own row buffer,
-and each cycle one context whose previous operation has returned sends its
-next active element, in element order, to an FMA (``x * 1.0 + acc``, 6
-cycles, rounded by the micro-op's ``frm``) or to the FP misc datapath for
-``vfredmin`` and ``vfredmax`` (2 cycles). The operands are registered on the
-way, so an add takes 7 cycles and a compare 3. The contexts take turns, so up to
-``NumCtx`` reductions share the adder. The next row is read only after the
-buffer is empty.
+``vfredosum`` is sequential. A context's row waits in its own row buffer,
+and each cycle one context whose previous add has returned sends its next
+active element, in element order, to an FMA (``x * 1.0 + acc``, 6 cycles,
+rounded by the micro-op's ``frm``). The operands are registered on the way,
+so an add takes 7 cycles. The contexts take turns, so up to ``NumCtx``
+ordered sums share the adder. The next row is read only after the buffer is
+empty.
+
+Unordered FP reductions
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``vfredusum``, ``vfredmin`` and ``vfredmax`` take one source row per cycle
+into a pipelined tree of FP nodes, fold each row's value into one of eight
+partial values per context, and combine the partial values and the scalar
+operand in a short chain once the last row is folded. A node is one FP64
+adder and two FP32 adders (the lane group's FMA with the multiplicand 1.0)
+beside one FP64 and two FP32 min/max datapaths (the lane group's FP misc
+element), and it takes 6 cycles for every operation. The tree has
+``NumLanes - 1`` nodes and one FP32 adder joining the even and odd halves,
+and one more node each folds rows and runs the final chains.
+
+The order below defines the result. ``op(x, y)`` is the IEEE 754 sum
+rounded by the instruction's ``frm`` for ``vfredusum``, and the RVV
+``vfmin`` or ``vfmax`` of two values for ``vfredmin`` and ``vfredmax``.
+Every value below is either a number of the instruction's SEW or empty, and
+two values are joined by this rule:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``x``
+     - ``y``
+     - ``join(x, y)``
+     - Flags accrued
+   * - empty
+     - empty
+     - empty
+     - none
+   * - value
+     - empty
+     - ``x``, bits unchanged
+     - none
+   * - empty
+     - value
+     - ``y``, bits unchanged
+     - none
+   * - value
+     - value
+     - ``op(x, y)``
+     - those of ``op(x, y)``
+
+Every operation is commutative, so the order of the two operands of one
+``op`` does not matter, and only the grouping below does.
+
+A row holds ``E`` elements, ``E = NumLanes`` at SEW 64 and
+``E = 2 x NumLanes`` at SEW 32 (16 and 32 in the large build, 4 and 8 in the
+small build). Element ``i`` of the register group is position
+``p = i mod E`` of source row ``q = i / E``, so row ``q`` is row ``q mod 4``
+of register ``q / 4`` of the group and ``q`` runs from 0 to
+``4 x LMUL - 1``. An element is active when ``i < vl`` and, for a masked
+instruction, bit ``i`` of v0 is set. The leaf of an active element is its
+value, and the leaf of an inactive element (masked off or tail) is empty.
+The leaves of the micro-ops that rename drops are empty too.
+
+The value ``s(q)`` of row ``q`` is formed from its leaves as follows:
+
+* At SEW 64 the leaves of positions 0 to ``E - 1`` form a complete binary
+  tree. Level 1 joins positions ``2k`` and ``2k + 1``, level 2 joins the
+  results of ``2k`` and ``2k + 1`` of level 1, and so on, so that
+  ``log2(E)`` levels give ``s(q)``.
+* At SEW 32 the leaves of even positions form one such tree over
+  ``NumLanes`` leaves, taken in the order of ``p / 2``, and the leaves of odd
+  positions form another. ``s(q) = join(even, odd)``.
+
+For example, at SEW 64 in the small build
+``s(q) = join(join(x0, x1), join(x2, x3))``, and at SEW 32 in the small
+build ``s(q) = join(join(join(x0, x2), join(x4, x6)), join(join(x1, x3),
+join(x5, x7)))``, where ``xp`` is the leaf at position ``p``.
+
+Each context keeps eight partial values ``P(0)`` to ``P(7)``. The first
+micro-op of the instruction sets ``P(0)`` to the scalar operand vs1[0], bits
+unchanged, and ``P(1)`` to ``P(7)`` to empty. The rows are then folded in
+ascending ``q``: ``P(q mod 8) = join(P(q mod 8), s(q))``. Once every row is
+folded, the result is
+
+``R = join(...join(join(P(0), P(1)), P(2))..., P(7))``
+
+which is never empty, and element 0 of vd takes ``R``. With no active element
+``R`` is vs1[0] with its bits unchanged in every rounding mode, and no flag
+is raised. Otherwise every active element takes part in at least one
+``op``, so a signaling NaN among them raises the invalid flag and a NaN
+result is the canonical NaN. ``vfredmin`` and ``vfredmax`` follow the RVV
+rules of ``vfmin`` and ``vfmax`` at every ``op``: a quiet NaN is passed over
+unless both operands are NaN, -0.0 is less than +0.0, and a signaling NaN
+raises invalid. The completion response carries the OR of the flags of
+every ``op`` of the instruction.
+
+The same order holds for ``vfredmin`` and ``vfredmax``, where it cannot
+change the value but does decide when vs1[0] is returned with its bits
+unchanged.
+
+Rows enter the tree in the cycle after they return from the lane groups,
+one per cycle from any context, and leave it ``6 x (log2(NumLanes) + 1)``
+cycles later. The fold node takes one row value per cycle, and the eight
+partial values per context let a context's row ``q + 8`` arrive before row
+``q`` is folded. The last micro-op's drain step starts the final chain once
+its context has no row in the tree or the fold node. The chain runs seven
+joins, each one operation on the final node when both operands hold a value,
+and the final node takes one operation per cycle, from the contexts in turn.
+
+The tree was chosen over folding rows in the lane groups' FMA and FP misc
+pipes because that needs fold micro-ops in decode, the RS banks and the lane
+groups, and takes lane cycles from the context's own element-wise work,
+while saving only the fold and final nodes, two of the ``NumLanes + 1``
+nodes.
 
 A ``vrgather`` with LMUL ``m`` always has ``m`` micro-ops, one per
 destination register, none dropped, because any index can reach any source
@@ -805,6 +915,22 @@ source rows and the four old rows), so beside a long ``vfredosum`` of
 another context, with no third context, its latency grows by at most
 ``4m + 5`` cycles over its unloaded latency (``xlu_osum_neighbour`` measures
 it).
+
+The tree, the fold node and the final node are shared in the same way. A
+source row of any FP reduction is one read step, granted by the same
+weighted deficit arbitration as every other step, and a row never waits
+inside the tree, so contexts share the tree in proportion to their weights
+at row-step granularity. A ``vfredosum`` uses its own FMA and never holds a
+row of another context's reduction in the tree. Each context's final chain
+has at most one operation in flight, so it waits at most ``NumCtx - 1``
+cycles per join for other contexts' chains.
+
+Without another context's cross-lane work, a ``vfredusum``, ``vfredmin`` or
+``vfredmax`` of 512 elements at SEW 64 and LMUL 8 in the large build (1,024
+elements at SEW 32) completes, its result written to vd and its completion
+reported, within 200 cycles of its last source row being ready in every lane
+group. ``xlu_fredusum_latency`` measures this at the top level on both
+builds.
 
 The mask step of a masked lane micro-op is a read step like any other, so it
 waits behind the read grants of every context that requests the port. The

@@ -353,6 +353,10 @@ reference model, and those of ``dv/tests/list_xlu.txt`` through the
      - Short reductions of one context beside long ordered sums of another
    * - ``xlu_fredosum_exact``
      - ``vfredosum`` against sequential SoftFloat sums, bit for bit
+   * - ``xlu_fredusum_latency``
+     - A 512-element ``vfredusum`` at SEW 64 and LMUL 8 (1,024 elements at
+       SEW 32) completes within 200 cycles of its last source row being
+       ready, timed by a probe on the row-ready events
    * - ``xlu_illegal``
      - Every illegal class traps with cause 2 and the context goes on
    * - ``xlu_random``, ``xlu_random_no_compress``
