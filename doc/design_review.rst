@@ -572,9 +572,8 @@ reviewed from the plan alone, and the plan carries the fixes of C1 to C6.
      - Spike adds ``vfredusum`` in element order, so a program test whose
        expected value comes from a tree-ordered sum could differ.
      - Moderate, test oracle
-     - ``vfredusum`` still adds in element order in this release. No
-       program test takes an expected value from a ``vfredusum`` (see the
-       test plan).
+     - No program test takes an expected value from a ``vfredusum`` (see
+       the test plan).
      - The program tests, with the test plan's note.
    * - C6
      - A full 16-entry memory-order queue at half the throughput rate
@@ -594,9 +593,8 @@ Review of the closure changes as built
 The plan's text for copy micro-ops, unordered FP reductions, the streaming
 store drain, the distributed flush and the transfer rows was reviewed from
 the documents alone, by a reviewer who read no RTL. The review ran while
-the RTL of these changes was being written, not before it. The unordered FP
-reductions were not built in this release, so R6 and R10 apply to their
-plan only. No fault was shown in the transfer row change.
+the RTL of these changes was being written, not before it. No fault was
+shown in the transfer row change.
 
 .. list-table::
    :header-rows: 1
@@ -656,8 +654,13 @@ plan only. No fault was shown in the transfer row change.
        rows to leave the tree takes about 400 cycles against the 200-cycle
        bound.
      - Moderate, target
-     - Applies to the planned tree, which is not built.
-     - None.
+     - A micro-op other than the last pops once its rows are in the tree,
+       and only the last one waits for the tree and the final chain. The
+       200 cycles count from the later of the last source row being ready
+       and the first micro-op heading its context's queue with no older job
+       of its context.
+     - ``xlu_fredusum_latency``, with sources ready before issue, loaded
+       just ahead, and ready behind an older ``vfredosum``.
    * - R7
      - A ``vle64`` at LMUL 1 faulting at element 5. Committing the faulting
        micro-op one cycle before its trap could send an ordinary response
@@ -684,5 +687,6 @@ plan only. No fault was shown in the transfer row change.
      - The reduction latency test asks the small build for 512 elements at
        SEW 64 and LMUL 8, past its VLMAX of 128.
      - Minor, target
-     - Applies to the planned tree, which is not built.
-     - None.
+     - The small build's case is VLMAX at LMUL 8 (128 elements at SEW 64
+       and 256 at SEW 32), with the same bound.
+     - ``xlu_fredusum_latency`` on the small build.

@@ -914,7 +914,8 @@ need them, in this order:
      - last micro-op of a compare or reduction
      - Wait until every read of the context has returned, its rows have
        left the datapaths and, for a compare, every lane group has sent
-       every row of every micro-op.
+       every row of every micro-op. The drain of an unordered FP reduction
+       also starts the final chain and waits for it.
    * - Gather
      - ``vrgather``, ``vcompress.vm``
      - For each row ``r`` of the destination: read row ``r`` of ``vs1``
@@ -931,7 +932,9 @@ need them, in this order:
    * - Finish
      - every job
      - Wait until the job's reads and datapath rows are done, then report
-       on ``xlu_ctu_done`` if the micro-op waits for the XLU, and pop.
+       on ``xlu_ctu_done`` if the micro-op waits for the XLU, and pop. A
+       micro-op of ``vfredusum``, ``vfredmin`` or ``vfredmax`` other than
+       the last waits only until its rows have been handed to the tree.
 
 A read step is offered to arbitration only when its row is ready in every
 lane group. Each cycle the XLU grants one read among the contexts by
@@ -1076,7 +1079,13 @@ The tree was chosen over folding rows in the lane groups' FMA and FP misc
 pipes because that needs fold micro-ops in decode, the RS banks and the lane
 groups, and takes lane cycles from the context's own element-wise work,
 while saving only the fold and final nodes, two of the ``NumLanes + 1``
-nodes.
+nodes. The area cost of the tree is large, however. With FMA nodes the large build's XLU grows from 34,000 to
+77,600 um2 in synthesis (``make synth-unit-sph_xlu``, run on the first
+version of the tree). A node's FMA keeps its multiplier array, a sum window
+of three significands and the matching shifter and leading-zero count,
+although one multiplicand is the constant 1.0. A dedicated adder of two
+significands would need roughly half of that, so it is the intended node.
+Until it is built the nodes remain FMAs, and the figure above stands.
 
 A ``vrgather`` with LMUL ``m`` always has ``m`` micro-ops, one per
 destination register, none dropped, because any index can reach any source
@@ -1148,12 +1157,23 @@ row of another context's reduction in the tree. Each context's final chain
 has at most one operation in flight, so it waits at most ``NumCtx - 1``
 cycles per join for other contexts' chains.
 
+Because a micro-op other than the last pops as soon as its rows are in the
+tree, the rows of one instruction stream into the tree at up to one per
+cycle, and only the last micro-op's drain step waits for the tree, the fold
+node and the final chain.
+
 Without another context's cross-lane work, a ``vfredusum``, ``vfredmin`` or
-``vfredmax`` of 512 elements at SEW 64 and LMUL 8 in the large build (1,024
-elements at SEW 32) completes, its result written to vd and its completion
-reported, within 200 cycles of its last source row being ready in every lane
-group. ``xlu_fredusum_latency`` measures this at the top level on both
-builds.
+``vfredmax`` at LMUL 8 and VLMAX completes, its result written to vd and its
+completion reported, within 200 cycles of the later of two events: the last
+source row being ready in every lane group, and the instruction's first
+micro-op reaching the head of its context's queue with no older job of its
+context in the XLU. An older job of the same context, such as a long
+``vfredosum``, therefore delays the start of the count and is not part of it.
+VLMAX at LMUL 8 is 512 elements at SEW 64 and 1,024 at SEW 32 in the large
+build, and 128 and 256 in the small build, which has the same bound.
+``xlu_fredusum_latency`` measures it at the top level on both builds, with
+every source ready before the reduction is issued and with sources that
+become ready one row a cycle.
 
 The mask step of a masked lane micro-op is a read step like any other, so it
 waits behind the read grants of every context that requests the port. The
