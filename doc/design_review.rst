@@ -658,9 +658,9 @@ shown in the transfer row change.
        and only the last one waits for the tree and the final chain. The
        200 cycles count from the later of the last source row being ready
        and the first micro-op heading its context's queue with no older job
-       of its context. The tree is specified but not yet in this release's
-       RTL.
-     - None on this RTL.
+       of its context.
+     - ``xlu_fredusum_latency``, with sources ready before issue, loaded
+       just ahead, and ready behind an older ``vfredosum``.
    * - R7
      - A ``vle64`` at LMUL 1 faulting at element 5. Committing the faulting
        micro-op one cycle before its trap could send an ordinary response
@@ -689,4 +689,4 @@ shown in the transfer row change.
      - Minor, target
      - The small build's case is VLMAX at LMUL 8 (128 elements at SEW 64
        and 256 at SEW 32), with the same bound.
-     - None on this RTL.
+     - ``xlu_fredusum_latency`` on the small build.

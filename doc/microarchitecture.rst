@@ -976,10 +976,6 @@ empty.
 Unordered FP reductions
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-This release's RTL does not contain the tree yet. It adds ``vfredusum``,
-``vfredmin`` and ``vfredmax`` sequentially in element order, as it adds
-``vfredosum``, and the text below is the design that replaces it.
-
 ``vfredusum``, ``vfredmin`` and ``vfredmax`` take one source row per cycle
 into a pipelined tree of FP nodes, fold each row's value into one of eight
 partial values per context, and combine the partial values and the scalar

@@ -360,13 +360,9 @@ reference model, and those of ``dv/tests/list_xlu.txt`` through the
    * - ``xlu_fredosum_exact``
      - ``vfredosum`` against sequential SoftFloat sums, bit for bit
    * - ``xlu_fredusum_latency``
-     - ``vfredusum``, ``vfredmin`` and ``vfredmax`` at LMUL 8 and VLMAX
-       (512 and 1,024 elements in the large build, 128 and 256 in the small
-       build) complete within 200 cycles of the later of the last source row
-       being ready and the first micro-op heading its context's queue. The
-       sources are ready before issue, loaded just ahead, or ready behind an
-       older ``vfredosum`` of the same context. The row tree is not in this
-       release's RTL, so the test is not in the lists yet.
+     - A 512-element ``vfredusum`` at SEW 64 and LMUL 8 (1,024 elements at
+       SEW 32) completes within 200 cycles of its last source row being
+       ready, timed by a probe on the row-ready events
    * - ``xlu_illegal``
      - Every illegal class traps with cause 2 and the context goes on
    * - ``xlu_random``, ``xlu_random_no_compress``

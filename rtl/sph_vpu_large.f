@@ -35,11 +35,18 @@ rtl/sph_lg_load_row.sv
 rtl/sph_lg_xfer.sv
 rtl/sph_lg_scoreboard.sv
 rtl/sph_lane_group.sv
+rtl/sph_xlu_pkg.sv
 rtl/sph_xlu_reduce.sv
 rtl/sph_xlu_fred.sv
+rtl/sph_xlu_fnode.sv
+rtl/sph_xlu_ftree.sv
+rtl/sph_xlu_ffold.sv
 rtl/sph_xlu_scalar.sv
 rtl/sph_xlu_gather.sv
 rtl/sph_xlu_cmp.sv
+rtl/sph_xlu_job.sv
+rtl/sph_xlu_wq.sv
+rtl/sph_xlu_report.sv
 rtl/sph_xlu.sv
 rtl/sph_isc_layer.sv
 rtl/sph_isc.sv

@@ -2,6 +2,7 @@
 
 module sph_xlu
   import sph_pkg::*;
+  import sph_xlu_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -29,134 +30,6 @@ module sph_xlu
     output xlu_done_t xlu_ctu_done_o,
     output logic [NumCtx-1:0] xlu_ctu_stale_o
 );
-
-  localparam int JobDepth = 8;
-  localparam int JobPtrW = $clog2(JobDepth);
-  localparam int JobCountW = $clog2(JobDepth + 1);
-  localparam int TagDepth = 4;
-  localparam int TagPtrW = $clog2(TagDepth);
-  localparam int TagCountW = $clog2(TagDepth + 1);
-  localparam int WqDepth = TagDepth;
-  localparam int WqPtrW = $clog2(WqDepth);
-  localparam int WqCountW = $clog2(WqDepth + 1);
-  localparam int NumSteps = 14;
-  localparam int StepW = $clog2(NumSteps);
-  localparam int HalfW = 32;
-  localparam int Elems64 = MaxElemsPerReg / 2;
-  localparam int RankOffsetW = $clog2(8 * MaxElemsPerReg + 1) + 3;
-
-  // Steps of a job, taken in this order and skipped when not needed
-  localparam int StepMask = 0;
-  localparam int StepInit = 1;
-  localparam int StepSrc = 2;
-  localparam int StepDrain = 6;
-  localparam int StepOld = 7;
-  localparam int StepGather = 11;
-  localparam int StepDest = 12;
-  localparam int StepFinish = 13;
-
-  typedef enum logic [2:0] {
-    JobMaskDist,
-    JobScalar,
-    JobCompare,
-    JobReduce,
-    JobGather
-  } job_kind_e;
-
-  typedef enum logic [2:0] {
-    UseGather,
-    UseMaskDist,
-    UseMask,
-    UseInit,
-    UseReduce,
-    UseFred,
-    UseScalar,
-    UseCopy
-  } use_e;
-
-  typedef logic [NumSteps-1:0] steps_t;
-
-  typedef struct packed {
-    job_kind_e kind;
-    epoch_t epoch;
-    rob_idx_t rob;
-    op_e op;
-    logic sew64;
-    logic [2:0] frm;
-    logic masked;
-    logic [2:0] uop_idx;
-    logic last;
-    preg_t vd;
-    preg_t old_vd;
-    preg_t vs1;
-    preg_t vs2;
-    preg_t v0;
-    logic by_scalar;
-    xlen_t scalar;
-    reg_elem_t body_start;
-    reg_elem_t body_end;
-  } job_t;
-
-  typedef struct packed {
-    ctx_t ctx;
-    epoch_t epoch;
-    logic live;
-    use_e use_kind;
-    logic [1:0] gather_use;
-    logic [4:0] src;
-    logic sew64;
-    logic compress;
-    logic [RowHalves-1:0] halves;
-    logic [RankOffsetW-1:0] offset;
-    row_t row;
-  } tag_t;
-
-  typedef struct packed {
-    ctx_t ctx;
-    epoch_t epoch;
-    preg_t preg;
-    row_t row;
-    logic [RowW-1:0] data;
-  } wq_entry_t;
-
-  function automatic logic is_fred(op_e op);
-    return op inside {OpFredusum, OpFredosum, OpFredmin, OpFredmax};
-  endfunction
-
-  function automatic logic is_compare(op_e op);
-    return op inside {OpMseq, OpMsne, OpMsltu, OpMslt, OpMsleu, OpMsle, OpMsgtu, OpMsgt, OpMfeq,
-                      OpMfne, OpMflt, OpMfle, OpMfgt, OpMfge};
-  endfunction
-
-  // Steps each job needs
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic steps_t job_steps(job_t job);
-    steps_t steps;
-    logic   writes_dest;
-    steps = '0;
-    writes_dest = job.last && ((job.kind == JobCompare) || (job.kind == JobReduce));
-    steps[StepMask] = job.masked;
-    steps[StepInit] = (job.kind == JobReduce) && (job.uop_idx == '0);
-    for (int r = 0; r < RowsPerReg; r++) begin
-      steps[StepSrc+r] = (job.kind == JobReduce) || ((job.kind == JobScalar) && (r == 0));
-      steps[StepOld+r] = writes_dest;
-    end
-    steps[StepDrain]  = writes_dest;
-    steps[StepGather] = (job.kind == JobGather);
-    steps[StepDest]   = writes_dest || (job.kind == JobGather);
-    steps[StepFinish] = 1'b1;
-    return steps;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic logic [StepW-1:0] first_step(steps_t steps);
-    logic [StepW-1:0] step;
-    step = StepW'(StepFinish);
-    for (int s = NumSteps - 1; s >= 0; s--) begin
-      if (steps[s]) step = StepW'(s);
-    end
-    return step;
-  endfunction
 
   logic [NumCtx-1:0] flushed;
 
@@ -205,8 +78,8 @@ module sph_xlu
   logic arb_grant_valid;
   logic [TagCountW-1:0] tag_count_q;
   logic ret_valid_q;
-  logic [WqCountW-1:0] wq_count_q;
   logic rd_room;
+  logic [WqCountW-1:0] wq_count;
   logic [NumCtx-1:0] tags_held;
   logic [NumCtx-1:0] tags_stale;
   logic [NumCtx-1:0] reduce_busy;
@@ -216,6 +89,11 @@ module sph_xlu
   xlen_t [NumCtx-1:0] fred_acc;
   logic [NumCtx-1:0] fred_flags_take;
   fflags_t [NumCtx-1:0] fred_flags;
+  logic [NumCtx-1:0] fsum_busy;
+  logic [NumCtx-1:0] fsum_stale;
+  logic [NumCtx-1:0] fsum_finish;
+  xlen_t [NumCtx-1:0] fsum_acc;
+  fflags_t [NumCtx-1:0] fsum_flags;
   fflags_t [NumCtx-1:0] report_flags_q;
   logic [NumCtx-1:0] scalar_busy;
   logic [NumCtx-1:0] scalar_stale;
@@ -228,8 +106,6 @@ module sph_xlu
 
   // Per-context job queue and step sequencer
   logic [NumCtx-1:0] job_push;
-  logic [NumCtx-1:0] job_pop;
-  logic [NumCtx-1:0][JobCountW-1:0] job_count_q;
   job_t [NumCtx-1:0] job_head;
   logic [NumCtx-1:0] job_req;
   preg_t [NumCtx-1:0] step_preg;
@@ -273,145 +149,60 @@ module sph_xlu
     for (int g = 0; g < NumLg; g++) all_ready = all_ready & lg_xlu_ready_i[g];
   end
 
-  // Active halves of one row of a job: in the body and, when masked, set in v0
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [RowHalves-1:0] row_active(job_t job, logic [RowW-1:0] mask, row_t row);
-    logic [RowHalves-1:0] active;
-    logic [RowHalves-1:0] mask32;
-    logic [ NumLanes-1:0] mask64;
-    mask32 = mask[{job.uop_idx, row}*RowHalves+:RowHalves];
-    mask64 = mask[{job.uop_idx, row}*NumLanes+:NumLanes];
-    for (int h = 0; h < RowHalves; h++) begin
-      reg_elem_t index;
-      logic mask_bit;
-      if (job.sew64) begin
-        index = reg_elem_t'(row) * reg_elem_t'(NumLanes) + reg_elem_t'(h / 2);
-        mask_bit = mask64[h/2];
-      end else begin
-        index = reg_elem_t'(row) * reg_elem_t'(RowHalves) + reg_elem_t'(h);
-        mask_bit = mask32[h];
-      end
-      active[h] = (index >= job.body_start) && (index < job.body_end) && (!job.masked || mask_bit);
-    end
-    return active;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NumCtx-1:0] gather_step;
+  logic [NumCtx-1:0][JobCountW-1:0] job_count;
 
   for (genvar c = 0; c < NumCtx; c++) begin : gen_ctx
-    job_t [JobDepth-1:0] job_q;
-    logic [JobPtrW-1:0] job_wr_ptr_q;
-    logic [JobPtrW-1:0] job_rd_ptr_q;
-    steps_t done_q;
-    steps_t done_d;
-    steps_t todo;
-    logic [StepW-1:0] step;
-    logic head_valid;
-    logic is_read;
-    logic rows_ready;
-    logic dest_ready;
-    logic idle;
-    logic step_done;
-    logic reports;
-    logic closed_q;
-    logic closes;
-    logic fred_wait;
+    logic issue_here;
 
-    job_t head_q;
-    job_t head_d;
-    logic head_load;
+    assign issue_here = issue_xlu_valid_i && (issue_all_uop_i.ctx == ctx_t'(c));
+    assign job_push[c] = issue_here && !flushed[c] && (issue_all_uop_i.epoch == ctu_all_epoch_i[c]);
+    assign gather_grant[c] = rd_fire && (rd_ctx == ctx_t'(c)) && gather_step[c];
 
-    assign job_push[c] = issue_xlu_valid_i && (issue_all_uop_i.ctx == ctx_t'(c)) && !flushed[c] &&
-        (issue_all_uop_i.epoch == ctu_all_epoch_i[c]);
-    assign job_head[c] = head_q;
-    assign head_valid = (job_count_q[c] != '0);
+    sph_xlu_job u_job (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .flush_i(flushed[c]),
+        .issue_here_i(issue_here),
+        .push_i(job_push[c]),
+        .issue_job_i(issue_job),
+        .issue_ready_o(xlu_issue_ready_o[c]),
+        .count_o(job_count[c]),
+        .all_ready_i(all_ready),
+        .req_o(job_req[c]),
+        .grant_i(rd_fire && (rd_ctx == ctx_t'(c))),
+        .head_o(job_head[c]),
+        .preg_o(step_preg[c]),
+        .row_o(step_row[c]),
+        .use_o(step_use[c]),
+        .mask_i(mask_q[c]),
+        .active_o(head_active[c]),
+        .tags_held_i(tags_held[c]),
+        .busy_i(tags_held[c] || reduce_busy[c] || fred_busy[c] || fsum_busy[c] || scalar_busy[c]),
+        .osum_busy_i(fred_busy[c]),
+        .cmp_pending_i(cmp_pending[c]),
+        .cmp_clear_o(cmp_clear[c]),
+        .fsum_finish_o(fsum_finish[c]),
+        .gather_want_i(gather_want[c]),
+        .gather_done_i(gather_done[c]),
+        .gather_preg_i(gather_preg[c]),
+        .gather_row_i(gather_row[c]),
+        .gather_start_o(gather_start[c]),
+        .gather_step_o(gather_step[c]),
+        .gather_clear_o(gather_clear[c]),
+        .gather_table_o(gather_table_q[c]),
+        .gather_count_o(gather_count_q[c]),
+        .scalar_result_i(scalar_result[c]),
+        .flags_i(fred_flags[c] | fsum_flags[c]),
+        .flags_take_o(fred_flags_take[c]),
+        .report_take_i(report_take[c]),
+        .report_valid_o(report_valid_q[c]),
+        .report_rob_o(report_rob_q[c]),
+        .report_epoch_o(report_epoch_q[c]),
+        .report_value_o(report_value_q[c]),
+        .report_flags_o(report_flags_q[c])
+    );
 
-    // Keep a copy of the queue head in its own register to take the pointer mux off the steps
-    assign head_load = job_pop[c] || (job_push[c] && (job_count_q[c] == '0));
-    assign head_d = (job_pop[c] && (job_count_q[c] > JobCountW'(1))) ? job_q[job_rd_ptr_q+1'b1] :
-        issue_job;
-
-    always_ff @(posedge clk_i) begin
-      if (head_load) head_q <= head_d;
-    end
-
-    // A compare's bits collect per context, so the next compare waits for the mask write
-    assign closes = job_push[c] && (issue_job.kind inside {JobCompare, JobGather}) &&
-        issue_job.last;
-    // Count the job on the dispatch stage, and close on it as it arrives
-    assign xlu_issue_ready_o[c] = rst_ni && (job_count_q[c] != JobCountW'(JobDepth)) && !closed_q &&
-        !closes && !(issue_xlu_valid_i && (issue_all_uop_i.ctx == ctx_t'(c)) &&
-                     (job_count_q[c] == JobCountW'(JobDepth - 1)));
-
-    // Keep the first step still to do in a register. Its candidates are formed from
-    // registers, so that only the grant picks among them late in the cycle.
-    logic [StepW-1:0] step_q;
-    logic [StepW-1:0] step_d;
-    logic [StepW-1:0] step_after;
-    logic [StepW-1:0] step_queued;
-    logic [StepW-1:0] step_issued;
-    logic [StepW-1:0] step_restart;
-
-    always_comb begin
-      todo = job_steps(head_q) & ~done_q;
-      todo[step_q] = 1'b0;
-    end
-
-    assign step_after = first_step(todo);
-    assign step_queued = first_step(job_steps(job_q[job_rd_ptr_q+1'b1]));
-    assign step_issued = first_step(job_steps(issue_job));
-    assign step_restart = first_step(job_steps(head_q));
-    assign step = step_q;
-
-    always_comb begin
-      if (flushed[c]) begin
-        step_d = step_restart;
-      end else if (head_load) begin
-        step_d = (job_pop[c] && (job_count_q[c] > JobCountW'(1))) ? step_queued : step_issued;
-      end else if (step_done) begin
-        step_d = step_after;
-      end else begin
-        step_d = step_q;
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) step_q <= StepW'(StepFinish);
-      else step_q <= step_d;
-    end
-
-    assign is_read = (step < StepW'(StepDrain)) ||
-        ((step >= StepW'(StepOld)) && (step < StepW'(StepGather)));
-
-    always_comb begin
-      step_preg[c] = job_head[c].vs2;
-      step_row[c]  = row_t'(step - StepW'(StepSrc));
-      step_use[c]  = UseScalar;
-      if (job_head[c].kind == JobReduce) begin
-        step_use[c] = is_fred(job_head[c].op) ? UseFred : UseReduce;
-      end
-      if (step == StepW'(StepMask)) begin
-        step_preg[c] = (job_head[c].op == OpCompress) ? job_head[c].vs1 : job_head[c].v0;
-        step_row[c]  = '0;
-        step_use[c]  = (job_head[c].kind inside {JobMaskDist, JobCompare}) ? UseMaskDist : UseMask;
-      end else if (step == StepW'(StepInit)) begin
-        step_preg[c] = job_head[c].vs1;
-        step_row[c]  = '0;
-        step_use[c]  = UseInit;
-      end else if (step == StepW'(StepGather)) begin
-        step_preg[c] = gather_preg[c];
-        step_row[c]  = gather_row[c];
-        step_use[c]  = UseGather;
-      end else if (step >= StepW'(StepOld)) begin
-        step_preg[c] = job_head[c].old_vd;
-        step_row[c]  = row_t'(step - StepW'(StepOld));
-        step_use[c]  = UseCopy;
-      end
-    end
-
-    // A gather starts once all its micro-ops have given their source registers
-    assign gather_start[c] = head_valid && (step == StepW'(StepGather)) && closed_q;
-    assign gather_grant[c] = rd_fire && (rd_ctx == ctx_t'(c)) && (step == StepW'(StepGather));
-    assign gather_clear[c] = job_pop[c] && (job_head[c].kind == JobGather);
     assign head_sew64[c] = job_head[c].sew64;
     assign head_by_scalar[c] = job_head[c].by_scalar;
     assign head_compress[c] = (job_head[c].op == OpCompress);
@@ -420,115 +211,6 @@ module sph_xlu
     assign head_scalar[c] = job_head[c].scalar;
     assign head_vs1[c] = job_head[c].vs1;
     assign head_old[c] = job_head[c].old_vd;
-
-    for (genvar r = 0; r < RowsPerReg; r++) begin : gen_active
-      assign head_active[c][r] = row_active(job_head[c], mask_q[c], row_t'(r));
-    end
-
-    // Keep the source registers of a gather, one per micro-op
-    always_ff @(posedge clk_i) begin
-      if (job_push[c] && (issue_job.kind == JobGather)) begin
-        gather_table_q[c][issue_job.uop_idx] <= issue_job.vs2;
-        if (issue_job.last) gather_count_q[c] <= 4'(issue_job.uop_idx) + 4'd1;
-      end
-    end
-
-    // Read only rows that are ready in every lane group
-    assign rows_ready = all_ready[step_preg[c]][step_row[c]];
-    assign dest_ready = &all_ready[job_head[c].vd];
-
-    // An FP reduction reads its next row once the last one is consumed
-    assign fred_wait = (step_use[c] == UseFred) && (fred_busy[c] || tags_held[c]);
-    assign job_req[c] = head_valid && rows_ready && !fred_wait && !flushed[c] &&
-        (is_read || (gather_start[c] && gather_want[c]));
-
-    // Wait for reads, rows in flight and compare bits before the last steps
-    assign idle = !tags_held[c] && !reduce_busy[c] && !fred_busy[c] && !scalar_busy[c];
-    assign reports = (job_head[c].kind inside {JobScalar, JobReduce, JobGather}) ||
-        ((job_head[c].kind == JobCompare) && job_head[c].last);
-
-    always_comb begin
-      step_done = 1'b0;
-      if (head_valid && !flushed[c]) begin
-        if (is_read) begin
-          step_done = rd_fire && (rd_ctx == ctx_t'(c));
-        end else if (step == StepW'(StepDrain)) begin
-          step_done = idle && !((job_head[c].kind == JobCompare) && cmp_pending[c]);
-        end else if (step == StepW'(StepGather)) begin
-          step_done = gather_done[c];
-        end else if (step == StepW'(StepDest)) begin
-          step_done = dest_ready;
-        end else begin
-          step_done = idle && !(reports && report_valid_q[c]);
-        end
-      end
-    end
-
-    assign job_pop[c]   = step_done && (step == StepW'(StepFinish));
-    assign cmp_clear[c] = job_pop[c] && (job_head[c].kind == JobCompare) && job_head[c].last;
-
-    always_comb begin
-      done_d = done_q;
-      if (job_pop[c]) begin
-        done_d = '0;
-      end else if (step_done) begin
-        done_d[step] = 1'b1;
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        job_wr_ptr_q <= '0;
-        job_rd_ptr_q <= '0;
-        job_count_q[c] <= '0;
-        done_q <= '0;
-        closed_q <= 1'b0;
-      end else if (flushed[c]) begin
-        job_wr_ptr_q <= '0;
-        job_rd_ptr_q <= '0;
-        job_count_q[c] <= '0;
-        done_q <= '0;
-        closed_q <= 1'b0;
-      end else begin
-        if (job_push[c]) job_wr_ptr_q <= job_wr_ptr_q + 1'b1;
-        if (job_pop[c]) job_rd_ptr_q <= job_rd_ptr_q + 1'b1;
-        if (job_push[c] != job_pop[c]) begin
-          job_count_q[c] <= job_push[c] ? job_count_q[c] + 1'b1 : job_count_q[c] - 1'b1;
-        end
-        done_q <= done_d;
-        if (closes) closed_q <= 1'b1;
-        else if (cmp_clear[c] || (gather_clear[c] && job_head[c].last)) closed_q <= 1'b0;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (job_push[c]) job_q[job_wr_ptr_q] <= issue_job;
-    end
-
-    // Hold one report until the completion port takes it
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        report_valid_q[c] <= 1'b0;
-      end else if (flushed[c]) begin
-        report_valid_q[c] <= 1'b0;
-      end else if (job_pop[c] && reports) begin
-        report_valid_q[c] <= 1'b1;
-      end else if (report_take[c]) begin
-        report_valid_q[c] <= 1'b0;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (job_pop[c] && reports) begin
-        report_rob_q[c]   <= job_head[c].rob;
-        report_epoch_q[c] <= job_head[c].epoch;
-        report_value_q[c] <= (job_head[c].kind == JobScalar) ? scalar_result[c] : '0;
-        report_flags_q[c] <= fred_flags[c];
-      end
-    end
-
-    // Hand the reduction flags accrued so far to this report
-    assign fred_flags_take[c] = job_pop[c] && reports;
   end
 
   // Pick a context, one row step per grant
@@ -564,7 +246,7 @@ module sph_xlu
   );
 
   // Send the read to every lane group at once, leaving room for its copy write
-  assign rd_room = (32'(tag_count_q) + 32'(ret_valid_q) + 32'(wq_count_q)) < WqDepth;
+  assign rd_room = (32'(tag_count_q) + 32'(ret_valid_q) + 32'(wq_count)) < WqDepth;
   assign rd_fire = arb_grant_valid && (&lg_xlu_rd_ready_i) && rd_room;
 
   assign xlu_lg_rd_o.valid = rd_fire;
@@ -718,7 +400,7 @@ module sph_xlu
   // Active halves of a reduction row
   logic [RowHalves-1:0] red_active;
 
-  assign red_active = row_active(ret_job, mask_q[ret_tag.ctx], ret_tag.row);
+  assign red_active = head_active[ret_tag.ctx][ret_tag.row];
 
   sph_xlu_reduce u_reduce (
       .clk_i          (clk_i),
@@ -750,10 +432,9 @@ module sph_xlu
       .init_valid_i   (ret_live && (ret_tag.use_kind == UseInit)),
       .init_ctx_i     (ret_tag.ctx),
       .init_value_i   (ret_data[XlenW-1:0]),
-      .row_valid_i    (ret_live && (ret_tag.use_kind == UseFred)),
+      .row_valid_i    (ret_live && (ret_tag.use_kind == UseFred) && !is_ftree(ret_job.op)),
       .row_ctx_i      (ret_tag.ctx),
       .row_epoch_i    (ret_tag.epoch),
-      .row_op_i       (ret_job.op),
       .row_sew64_i    (ret_job.sew64),
       .row_frm_i      (ret_job.frm),
       .row_active_i   (red_active),
@@ -763,6 +444,61 @@ module sph_xlu
       .flags_o        (fred_flags),
       .busy_o         (fred_busy),
       .stale_o        (fred_stale)
+  );
+
+  // Unordered FP reductions, tree and partial values
+  logic fsum_row_valid;
+  sph_xlu_pkg::fsum_t fsum_row_ctrl;
+  logic [WordW-1:0] fsum_row_value;
+  logic fsum_row_has;
+  fflags_t fsum_row_flags;
+  logic [NumCtx-1:0] ftree_busy;
+  logic [NumCtx-1:0] ftree_stale;
+
+  sph_xlu_ftree u_ftree (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ctu_all_flush_i(ctu_all_flush_i),
+      .ctu_all_epoch_i(ctu_all_epoch_i),
+      .row_valid_i    (ret_live && (ret_tag.use_kind == UseFred) && is_ftree(ret_job.op)),
+      .row_ctx_i      (ret_tag.ctx),
+      .row_epoch_i    (ret_tag.epoch),
+      .row_op_i       (ret_job.op),
+      .row_sew64_i    (ret_job.sew64),
+      .row_frm_i      (ret_job.frm),
+      .row_slot_i     ({ret_job.uop_idx[0], ret_tag.row}),
+      .row_active_i   (red_active),
+      .row_data_i     (ret_data),
+      .out_valid_o    (fsum_row_valid),
+      .out_ctrl_o     (fsum_row_ctrl),
+      .out_value_o    (fsum_row_value),
+      .out_has_o      (fsum_row_has),
+      .out_flags_o    (fsum_row_flags),
+      .busy_o         (ftree_busy),
+      .stale_o        (ftree_stale)
+  );
+
+  sph_xlu_ffold u_ffold (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ctu_all_flush_i(ctu_all_flush_i),
+      .ctu_all_epoch_i(ctu_all_epoch_i),
+      .init_valid_i   (ret_live && (ret_tag.use_kind == UseInit)),
+      .init_ctx_i     (ret_tag.ctx),
+      .init_value_i   (ret_data[XlenW-1:0]),
+      .row_valid_i    (fsum_row_valid),
+      .row_ctrl_i     (fsum_row_ctrl),
+      .row_value_i    (fsum_row_value),
+      .row_has_i      (fsum_row_has),
+      .row_flags_i    (fsum_row_flags),
+      .rows_busy_i    (ftree_busy),
+      .rows_stale_i   (ftree_stale),
+      .finish_i       (fsum_finish),
+      .acc_o          (fsum_acc),
+      .flags_take_i   (fred_flags_take),
+      .flags_o        (fsum_flags),
+      .busy_o         (fsum_busy),
+      .stale_o        (fsum_stale)
   );
 
   sph_xlu_scalar u_scalar (
@@ -853,7 +589,11 @@ module sph_xlu
   logic wq_push;
   xlen_t red_result;
 
-  assign red_result = is_fred(ret_job.op) ? fred_acc[ret_tag.ctx] : reduce_acc[ret_tag.ctx];
+  always_comb begin
+    if (is_ftree(ret_job.op)) red_result = fsum_acc[ret_tag.ctx];
+    else if (is_fred(ret_job.op)) red_result = fred_acc[ret_tag.ctx];
+    else red_result = reduce_acc[ret_tag.ctx];
+  end
 
   always_comb begin
     wq_new.ctx   = ret_tag.ctx;
@@ -878,127 +618,45 @@ module sph_xlu
                                ((ret_tag.use_kind == UseGather) && (ret_tag.gather_use == 2'd2)));
 
   // Write queue to every lane group at once
-  wq_entry_t [WqDepth-1:0] wq_q;
-  logic [WqPtrW-1:0] wq_wr_ptr_q;
-  logic [WqPtrW-1:0] wq_rd_ptr_q;
-  wq_entry_t wq_head;
-  logic wq_pop;
-  logic wq_live;
 
-  assign wq_head = wq_q[wq_rd_ptr_q];
-  assign wq_live = (wq_count_q != '0) && !flushed[wq_head.ctx] &&
-      (wq_head.epoch == ctu_all_epoch_i[wq_head.ctx]);
-  assign wq_pop = (wq_count_q != '0) && (!wq_live || (&lg_xlu_wr_ready_i));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wq_wr_ptr_q <= '0;
-      wq_rd_ptr_q <= '0;
-      wq_count_q  <= '0;
-    end else begin
-      if (wq_push) wq_wr_ptr_q <= wq_wr_ptr_q + 1'b1;
-      if (wq_pop) wq_rd_ptr_q <= wq_rd_ptr_q + 1'b1;
-      if (wq_push != wq_pop) begin
-        wq_count_q <= wq_push ? wq_count_q + 1'b1 : wq_count_q - 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (wq_push) wq_q[wq_wr_ptr_q] <= wq_new;
-  end
-
-  for (genvar g = 0; g < NumLg; g++) begin : gen_wr
-    always_comb begin
-      xlu_lg_wr_o[g].valid = wq_live && (&lg_xlu_wr_ready_i);
-      xlu_lg_wr_o[g].ctx = wq_head.ctx;
-      xlu_lg_wr_o[g].epoch = wq_head.epoch;
-      xlu_lg_wr_o[g].preg = wq_head.preg;
-      xlu_lg_wr_o[g].row = wq_head.row;
-      xlu_lg_wr_o[g].data = wq_head.data[g*LgRowW+:LgRowW];
-      xlu_lg_wr_o[g].half_en = '1;
-      xlu_lg_wr_o[g].keep_bytes = '0;
-    end
-  end
-
-  always_comb begin
-    wq_stale = '0;
-    for (int w = 0; w < WqDepth; w++) begin
-      if ((WqCountW'(w) < wq_count_q) &&
-          (wq_q[WqPtrW'(wq_rd_ptr_q + WqPtrW'(w))].epoch !=
-           ctu_all_epoch_i[wq_q[WqPtrW'(wq_rd_ptr_q + WqPtrW'(w))].ctx])) begin
-        wq_stale[wq_q[WqPtrW'(wq_rd_ptr_q+WqPtrW'(w))].ctx] = 1'b1;
-      end
-    end
-  end
+  sph_xlu_wq u_wq (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flushed),
+      .ctu_all_epoch_i  (ctu_all_epoch_i),
+      .push_i           (wq_push),
+      .entry_i          (wq_new),
+      .count_o          (wq_count),
+      .xlu_lg_wr_o      (xlu_lg_wr_o),
+      .lg_xlu_wr_ready_i(lg_xlu_wr_ready_i),
+      .stale_o          (wq_stale)
+  );
 
   // Send one report a cycle, rotating between contexts
-  ctx_t report_ptr_q;
-  logic report_any;
-  ctx_t report_pick;
-  logic done_valid_q;
-  ctx_t done_ctx_q;
-  epoch_t done_epoch_q;
-  rob_idx_t done_rob_q;
-  xlen_t done_value_q;
-  fflags_t done_flags_q;
-
-  always_comb begin
-    report_any  = 1'b0;
-    report_pick = report_ptr_q;
-    for (int i = NumCtx - 1; i >= 0; i--) begin
-      ctx_t c;
-      c = ctx_t'(32'(report_ptr_q) + i);
-      if (report_valid_q[c]) begin
-        report_any  = 1'b1;
-        report_pick = c;
-      end
-    end
-    report_take = '0;
-    report_take[report_pick] = report_any;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      report_ptr_q <= '0;
-      done_valid_q <= 1'b0;
-    end else begin
-      done_valid_q <= report_any && !flushed[report_pick];
-      if (report_any) report_ptr_q <= report_pick + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (report_any) begin
-      done_ctx_q   <= report_pick;
-      done_epoch_q <= report_epoch_q[report_pick];
-      done_rob_q   <= report_rob_q[report_pick];
-      done_value_q <= report_value_q[report_pick];
-      done_flags_q <= report_flags_q[report_pick];
-    end
-  end
-
-  assign xlu_ctu_done_o.valid = done_valid_q;
-  assign xlu_ctu_done_o.ctx = done_ctx_q;
-  assign xlu_ctu_done_o.epoch = done_epoch_q;
-  assign xlu_ctu_done_o.rob = done_rob_q;
-  assign xlu_ctu_done_o.scalar = done_value_q;
-  assign xlu_ctu_done_o.fflags = done_flags_q;
-
-  // Work of an older epoch held for the context
   logic [NumCtx-1:0] report_stale;
 
-  always_comb begin
-    for (int c = 0; c < NumCtx; c++) begin
-      report_stale[c] = done_valid_q && (done_ctx_q == ctx_t'(c)) &&
-          (done_epoch_q != ctu_all_epoch_i[c]);
-    end
-  end
+  sph_xlu_report u_report (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flushed),
+      .ctu_all_epoch_i(ctu_all_epoch_i),
+      .report_valid_i (report_valid_q),
+      .report_rob_i   (report_rob_q),
+      .report_epoch_i (report_epoch_q),
+      .report_value_i (report_value_q),
+      .report_flags_i (report_flags_q),
+      .report_take_o  (report_take),
+      .xlu_ctu_done_o (xlu_ctu_done_o),
+      .stale_o        (report_stale)
+  );
 
-  assign xlu_ctu_stale_o = tags_stale | reduce_stale | fred_stale | scalar_stale | wq_stale |
-      report_stale;
+  assign xlu_ctu_stale_o = tags_stale | reduce_stale | fred_stale | fsum_stale | scalar_stale |
+      wq_stale | report_stale;
 
+  // The job counts are read by the bound checker
   logic unused_inputs;
-  assign unused_inputs = ^{lg_xlu_rdata_valid_i, issue_all_uop_i, arb_grant, ret_job, arb_credit};
+  assign unused_inputs = ^{
+    lg_xlu_rdata_valid_i, issue_all_uop_i, arb_grant, ret_job, arb_credit, job_count
+  };
 
 endmodule

@@ -1,4 +1,4 @@
-// Cross-lane FP reductions, one element at a time per context
+// Cross-lane ordered FP sum, one element at a time per context
 
 module sph_xlu_fred
   import sph_pkg::*;
@@ -18,7 +18,6 @@ module sph_xlu_fred
     input logic                   row_valid_i,
     input ctx_t                   row_ctx_i,
     input epoch_t                 row_epoch_i,
-    input op_e                    row_op_i,
     input logic                   row_sew64_i,
     input logic   [          2:0] row_frm_i,
     input logic   [RowHalves-1:0] row_active_i,
@@ -36,7 +35,6 @@ module sph_xlu_fred
 
   localparam int HalfW = 32;
   localparam int FmaStages = 7;
-  localparam int MiscStages = 3;
   localparam int HalfIdxW = $clog2(RowHalves);
   localparam logic [WordW-1:0] One64 = 64'h3ff0_0000_0000_0000;
   localparam logic [HalfW-1:0] One32 = 32'h3f80_0000;
@@ -58,7 +56,6 @@ module sph_xlu_fred
   logic [NumCtx-1:0][RowW-1:0] buf_data_q;
   logic [NumCtx-1:0][RowHalves-1:0] buf_active_q;
   epoch_t [NumCtx-1:0] buf_epoch_q;
-  op_e [NumCtx-1:0] buf_op_q;
   logic [NumCtx-1:0] buf_sew64_q;
   logic [NumCtx-1:0][2:0] buf_frm_q;
   logic [NumCtx-1:0] inflight_q;
@@ -107,26 +104,20 @@ module sph_xlu_fred
 
   // Read the element and the accumulator
   logic issue_sew64;
-  logic issue_minmax;
-  op_e issue_op;
   logic [2:0] issue_frm;
   logic [WordW-1:0] issue_word;
   logic [HalfW-1:0] issue_half;
   xlen_t issue_acc;
 
   assign issue_sew64 = buf_sew64_q[issue_ctx];
-  assign issue_op = buf_op_q[issue_ctx];
-  assign issue_frm = buf_frm_q[issue_ctx];
-  assign issue_minmax = (issue_op == OpFredmin) || (issue_op == OpFredmax);
-  assign issue_half = buf_data_q[issue_ctx][next_idx[issue_ctx]*HalfW+:HalfW];
-  assign issue_word = buf_data_q[issue_ctx][next_idx[issue_ctx][HalfIdxW-1:1]*WordW+:WordW];
-  assign issue_acc = acc_q[issue_ctx];
+  assign issue_frm   = buf_frm_q[issue_ctx];
+  assign issue_half  = buf_data_q[issue_ctx][next_idx[issue_ctx]*HalfW+:HalfW];
+  assign issue_word  = buf_data_q[issue_ctx][next_idx[issue_ctx][HalfIdxW-1:1]*WordW+:WordW];
+  assign issue_acc   = acc_q[issue_ctx];
 
   // Register the operands ahead of the datapaths
   logic op_fma_q;
-  logic op_misc_q;
   logic op_sew64_q;
-  op_e op_op_q;
   logic [2:0] op_frm_q;
   logic [WordW-1:0] op_word_q;
   logic [HalfW-1:0] op_half_q;
@@ -134,45 +125,32 @@ module sph_xlu_fred
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      op_fma_q  <= 1'b0;
-      op_misc_q <= 1'b0;
+      op_fma_q <= 1'b0;
     end else begin
-      op_fma_q  <= issue && !issue_minmax;
-      op_misc_q <= issue && issue_minmax;
+      op_fma_q <= issue;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
       op_sew64_q <= issue_sew64;
-      op_op_q <= issue_op;
-      op_frm_q <= issue_frm;
-      op_word_q <= issue_word;
-      op_half_q <= issue_half;
-      op_acc_q <= issue_acc;
+      op_frm_q   <= issue_frm;
+      op_word_q  <= issue_word;
+      op_half_q  <= issue_half;
+      op_acc_q   <= issue_acc;
     end
   end
 
-  // Add in the FMA, min and max in the FP misc datapath
+  // Add in the FMA
   logic fma64_valid;
   logic fma32_valid;
-  logic misc64_valid;
-  logic misc32_valid;
   logic [WordW-1:0] fma64_result;
   logic [HalfW-1:0] fma32_result;
-  logic [WordW-1:0] misc64_result;
-  logic [HalfW-1:0] misc32_result;
   fflags_t fma64_flags;
   fflags_t fma32_flags;
-  fflags_t misc64_flags;
-  fflags_t misc32_flags;
-  op_e misc_op;
 
   assign fma64_valid = op_fma_q && op_sew64_q;
   assign fma32_valid = op_fma_q && !op_sew64_q;
-  assign misc64_valid = op_misc_q && op_sew64_q;
-  assign misc32_valid = op_misc_q && !op_sew64_q;
-  assign misc_op = (op_op_q == OpFredmin) ? OpFmin : OpFmax;
 
   sph_lg_fma #(
       .ExpW(11),
@@ -210,40 +188,9 @@ module sph_xlu_fred
       .flags_o      (fma32_flags)
   );
 
-  sph_lg_fmisc_elem #(
-      .ExpW(11),
-      .ManW(52)
-  ) u_misc64 (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .in_valid_i(misc64_valid),
-      .op_i      (misc_op),
-      .rm_i      (op_frm_q),
-      .op1_i     (op_acc_q),
-      .vs2_i     (op_word_q),
-      .result_o  (misc64_result),
-      .flags_o   (misc64_flags)
-  );
-
-  sph_lg_fmisc_elem #(
-      .ExpW(8),
-      .ManW(23)
-  ) u_misc32 (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .in_valid_i(misc32_valid),
-      .op_i      (misc_op),
-      .rm_i      (op_frm_q),
-      .op1_i     (op_acc_q[HalfW-1:0]),
-      .vs2_i     (op_half_q),
-      .result_o  (misc32_result),
-      .flags_o   (misc32_flags)
-  );
-
-  // Track each add and compare to its result
+  // Track each add to its result
   flight_t issue_flight;
   flight_t [FmaStages-1:0] fma_q;
-  flight_t [MiscStages-1:0] misc_q;
 
   assign issue_flight = '{
           valid: 1'b1,
@@ -254,36 +201,27 @@ module sph_xlu_fred
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fma_q  <= '0;
-      misc_q <= '0;
+      fma_q <= '0;
     end else begin
-      fma_q[0]  <= (issue && !issue_minmax) ? issue_flight : '0;
-      misc_q[0] <= (issue && issue_minmax) ? issue_flight : '0;
+      fma_q[0] <= issue ? issue_flight : '0;
       for (int s = 1; s < FmaStages; s++) fma_q[s] <= fma_q[s-1];
-      for (int s = 1; s < MiscStages; s++) misc_q[s] <= misc_q[s-1];
     end
   end
 
   flight_t fma_done;
-  flight_t misc_done;
   xlen_t   fma_value;
-  xlen_t   misc_value;
 
-  assign fma_done   = fma_q[FmaStages-1];
-  assign misc_done  = misc_q[MiscStages-1];
-  assign fma_value  = fma_done.sew64 ? fma64_result : XlenW'(fma32_result);
-  assign misc_value = misc_done.sew64 ? misc64_result : XlenW'(misc32_result);
+  assign fma_done  = fma_q[FmaStages-1];
+  assign fma_value = fma_done.sew64 ? fma64_result : XlenW'(fma32_result);
 
   // Update buffers, accumulators and the in-flight bit per context
   logic [NumCtx-1:0] fma_live;
-  logic [NumCtx-1:0] misc_live;
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_ctx
     logic flushed;
     logic load;
     logic take;
     logic fma_here;
-    logic misc_here;
 
     assign flushed = ctu_all_flush_i.valid && (ctu_all_flush_i.ctx == ctx_t'(c));
     assign load = row_valid_i && (row_ctx_i == ctx_t'(c)) && is_live(
@@ -298,17 +236,8 @@ module sph_xlu_fred
         ctu_all_flush_i.ctx,
         ctu_all_epoch_i
     );
-    assign misc_here = misc_done.valid && (misc_done.ctx == ctx_t'(c)) && is_live(
-        1'b1,
-        misc_done.ctx,
-        misc_done.epoch,
-        ctu_all_flush_i.valid,
-        ctu_all_flush_i.ctx,
-        ctu_all_epoch_i
-    );
 
     assign fma_live[c] = fma_here;
-    assign misc_live[c] = misc_here;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -331,10 +260,9 @@ module sph_xlu_fred
           buf_valid_q[c] <= 1'b0;
         end
         if (take) inflight_q[c] <= 1'b1;
-        else if (fma_here || misc_here) inflight_q[c] <= 1'b0;
+        else if (fma_here) inflight_q[c] <= 1'b0;
         if (init_valid_i && (init_ctx_i == ctx_t'(c))) acc_q[c] <= init_value_i;
         else if (fma_here) acc_q[c] <= fma_value;
-        else if (misc_here) acc_q[c] <= misc_value;
       end
     end
 
@@ -342,7 +270,6 @@ module sph_xlu_fred
       if (load) begin
         buf_data_q[c]  <= row_data_i;
         buf_epoch_q[c] <= row_epoch_i;
-        buf_op_q[c]    <= row_op_i;
         buf_sew64_q[c] <= row_sew64_i;
         buf_frm_q[c]   <= row_frm_i;
       end
@@ -358,12 +285,6 @@ module sph_xlu_fred
           stale_o[c] = stale_o[c] || (fma_q[s].epoch != ctu_all_epoch_i[c]);
         end
       end
-      for (int s = 0; s < MiscStages; s++) begin
-        if (misc_q[s].valid && (misc_q[s].ctx == ctx_t'(c))) begin
-          busy_o[c]  = 1'b1;
-          stale_o[c] = stale_o[c] || (misc_q[s].epoch != ctu_all_epoch_i[c]);
-        end
-      end
     end
   end
 
@@ -376,20 +297,14 @@ module sph_xlu_fred
 
   // Accrue the flags of each finished step until the context's next report takes them
   fflags_t fma_flags;
-  fflags_t misc_flags;
   fflags_t [NumCtx-1:0] flags_q;
 
-  assign fma_flags  = fma_done.sew64 ? fma64_flags : fma32_flags;
-  assign misc_flags = misc_done.sew64 ? misc64_flags : misc32_flags;
+  assign fma_flags = fma_done.sew64 ? fma64_flags : fma32_flags;
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_flags
     fflags_t flags_new;
 
-    always_comb begin
-      flags_new = '0;
-      if (fma_live[c]) flags_new = flags_new | fma_flags;
-      if (misc_live[c]) flags_new = flags_new | misc_flags;
-    end
+    assign flags_new = fma_live[c] ? fma_flags : '0;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

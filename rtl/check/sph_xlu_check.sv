@@ -166,8 +166,8 @@ module sph_xlu_check
 endmodule
 
 bind sph_xlu sph_xlu_check #(
-    .JobDepth(JobDepth),
-    .TagDepth(TagDepth)
+    .JobDepth(sph_xlu_pkg::JobDepth),
+    .TagDepth(sph_xlu_pkg::TagDepth)
 ) u_sph_xlu_check (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
@@ -178,9 +178,11 @@ bind sph_xlu sph_xlu_check #(
     .issue_ctx(issue_all_uop_i.ctx),
     .issue_epoch(issue_all_uop_i.epoch),
     .issue_rob(issue_all_uop_i.rob),
-    .issue_report        ((issue_job.kind inside {JobScalar, JobReduce, JobGather}) ||
-                          ((issue_job.kind == JobCompare) && issue_job.last)),
-    .issue_mask(issue_job.masked && (issue_job.kind inside {JobMaskDist, JobCompare})),
+    .issue_report        ((issue_job.kind inside {sph_xlu_pkg::JobScalar, sph_xlu_pkg::JobReduce,
+                                              sph_xlu_pkg::JobGather}) ||
+                          ((issue_job.kind == sph_xlu_pkg::JobCompare) && issue_job.last)),
+    .issue_mask(issue_job.masked &&
+                (issue_job.kind inside {sph_xlu_pkg::JobMaskDist, sph_xlu_pkg::JobCompare})),
     .xlu_issue_ready_o(xlu_issue_ready_o),
     .lg_xlu_ready_i(lg_xlu_ready_i),
     .xlu_lg_rd_o(xlu_lg_rd_o),
@@ -193,9 +195,9 @@ bind sph_xlu sph_xlu_check #(
     .done_valid(xlu_ctu_done_o.valid),
     .done_ctx(xlu_ctu_done_o.ctx),
     .done_rob(xlu_ctu_done_o.rob),
-    .job_count_q(job_count_q),
+    .job_count_q(job_count),
     .tag_count_q(tag_count_q),
     .ret_valid_q(ret_valid_q),
-    .wq_count_q(wq_count_q),
+    .wq_count_q(wq_count),
     .lg_xlu_wr_ready_i(lg_xlu_wr_ready_i)
 );
