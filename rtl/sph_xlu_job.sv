@@ -208,6 +208,12 @@ module sph_xlu_job
       head_q.op
   ) && !tags_held_i;
 
+  // Let an unordered FP reduction's earlier micro-ops go once their rows are in the tree. Only
+  // the last one waits for the tree and the final joins, so that the rows keep streaming.
+  logic tree_handed;
+
+  assign tree_handed = is_ftree(head_q.op) && !head_q.last;
+
   // Wait for reads, rows in flight and compare bits before the last steps
   assign reports = (head_q.kind inside {JobScalar, JobReduce, JobGather}) ||
       ((head_q.kind == JobCompare) && head_q.last);
@@ -223,6 +229,8 @@ module sph_xlu_job
         step_done = gather_done_i;
       end else if (step == StepW'(StepDest)) begin
         step_done = dest_ready;
+      end else if (tree_handed) begin
+        step_done = !tags_held_i && !report_valid_o;
       end else begin
         step_done = !busy_i && !(reports && report_valid_o);
       end
