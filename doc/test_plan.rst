@@ -359,10 +359,16 @@ reference model, and those of ``dv/tests/list_xlu.txt`` through the
      - Short reductions of one context beside long ordered sums of another
    * - ``xlu_fredosum_exact``
      - ``vfredosum`` against sequential SoftFloat sums, bit for bit
+   * - ``xlu_fredusum_exact``
+     - ``vfredusum`` against SoftFloat sums in the tree order of the build,
+       bit for bit, from ``dv/tests/gen_xlu_vectors.py``
    * - ``xlu_fredusum_latency``
-     - A 512-element ``vfredusum`` at SEW 64 and LMUL 8 (1,024 elements at
-       SEW 32) completes within 200 cycles of its last source row being
-       ready, timed by a probe on the row-ready events
+     - ``vfredusum``, ``vfredmin`` and ``vfredmax`` at LMUL 8 and VLMAX
+       (512 and 1,024 elements in the large build, 128 and 256 in the small
+       build) complete within 200 cycles of the later of the last source row
+       being ready and the first micro-op heading its context's queue. The
+       sources are ready before issue, loaded just ahead, or ready behind an
+       older ``vfredosum`` of the same context. A probe times both events.
    * - ``xlu_illegal``
      - Every illegal class traps with cause 2 and the context goes on
    * - ``xlu_random``, ``xlu_random_no_compress``
@@ -424,19 +430,18 @@ source (``dv/tests/cases/rvv``) and both traces contain.
      - The four programs above, one per context
      - None
 
-No program takes an expected value from a ``vfredusum``. The block adds
-``vfredusum`` in element order in this release, as Spike does, but a program
-that uses it must take that value from the reference model or use data whose
-sums are exact in any order, and it must be added to this table.
+No program takes an expected value from a ``vfredusum``. A program that
+uses it must take that value from the reference model or use data whose sums
+are exact in any order, and it must be added to this table.
 
 Reduction, counter and review tests
 -----------------------------------
 
 These tests run from ``dv/tests/list_review.txt``. Every response, register
 and memory byte is predicted by the reference model. The unordered FP
-reductions add in element order, as the microarchitecture guide states for
-this release, and the model reproduces them bit for bit with the flags of
-every add. C1 to C4 name the findings of the review of the
+reductions add in the tree order of the microarchitecture guide, but the
+model still adds them in element order, so ``fred_random`` and
+``fred_two_ctx`` are known issues until it follows the tree. C1 to C4 name the findings of the review of the
 changes after the first complete landing (the sorter's entry rule, the
 streaming store drain, the flush through boundary registers and a commit
 meeting its own flush).

@@ -582,6 +582,7 @@ package sph_tests_xlu_pkg;
     int responses = 0;
     core_cmpl_t seen[int];
     string path = "dv/tests/cases/xlu/fredosum.vec";
+    bit [5:0] funct6 = F6Fredosum;
 
     function new(string name, virtual sph_tb_if vif);
       super.new(name, vif);
@@ -632,13 +633,14 @@ package sph_tests_xlu_pkg;
         end
       end
       $fclose(fd);
-      sph_tb_log::info($sformatf("%0d ordered sums read from %s", cases.size(), path));
+      sph_tb_log::info($sformatf("%0d sums read from %s", cases.size(), path));
     endfunction
 
     // The reference model's adder must agree with SoftFloat before the design is judged
     function void check_model_adder(sph_sum_case_t item, int number);
       longint unsigned acc = item.scalar;
       bit [4:0] flags = 0;
+      if (funct6 != F6Fredosum) return;
       foreach (item.elements[i]) begin
         int step_flags;
         if (!item.mask[i]) continue;
@@ -676,7 +678,7 @@ package sph_tests_xlu_pkg;
       add(0, rvv::vle(item.sew, 8, 11), data);
       sum_index.push_back(tag_next[0]);
       sum_case.push_back(number);
-      add(0, rvv::vfred_vs(F6Fredosum, 24, 8, 16, !item.masked), 0, 0, 0, item.rm);
+      add(0, rvv::vfred_vs(funct6, 24, 8, 16, !item.masked), 0, 0, 0, item.rm);
       move_index.push_back(tag_next[0]);
       add(0, rvv::vfmv_f_s(6, 24));
     endfunction
@@ -692,9 +694,8 @@ package sph_tests_xlu_pkg;
         if (cases[k].count > vlmax(cases[k].sew, 8)) skipped++;
         else add_case(cases[k], k);
       end
-      sph_tb_log::info(
-          $sformatf("%0d ordered sums run, %0d longer than VLMAX skipped", sum_case.size(), skipped
-          ));
+      sph_tb_log::info($sformatf(
+                       "%0d sums run, %0d longer than VLMAX skipped", sum_case.size(), skipped));
       if (sum_case.size() == 0) sph_tb_log::fail("no ordered sum fits this build");
     endfunction
 
@@ -746,10 +747,9 @@ package sph_tests_xlu_pkg;
           flag_errors++;
         end
       end
-      sph_tb_log::info($sformatf("%0d ordered sums match SoftFloat bit for bit", sum_case.size()));
+      sph_tb_log::info($sformatf("%0d sums match SoftFloat bit for bit", sum_case.size()));
       if (flag_errors > 0)
-        sph_tb_log::fail($sformatf("%0d ordered sums with wrong flags, first %s", flag_errors, first
-                         ));
+        sph_tb_log::fail($sformatf("%0d sums with wrong flags, first %s", flag_errors, first));
     endtask
   endclass
 
