@@ -72,6 +72,31 @@ below are those of the previous release's RTL.
 * Coalescing (``make coalescing``): 0.800 requests per distinct line, met,
   measured two releases ago.
 
+Unordered FP reductions
+-----------------------
+
+``xlu_fredusum_latency`` times ``vfredusum``, ``vfredmin`` and ``vfredmax``
+at LMUL 8 and VLMAX against the 200-cycle bound of the specification. Both
+builds ran it in the simulator (``make test-sim-small`` and
+``make test-sim-large`` with that test), and the small build also ran it in
+Verilator (``make test-verilator-small``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Sources ready before issue
+     - Sources loaded just ahead
+     - Behind an older ``vfredosum``
+   * - Small (128 and 256 elements)
+     - 154 to 155 cycles
+     - 110 to 120 cycles
+     - 163 cycles
+   * - Large (512 and 1,024 elements)
+     - 166 to 167 cycles
+     - 117 to 129 cycles
+     - 175 cycles
+
 Timing
 ------
 
