@@ -79,7 +79,8 @@ Unordered FP reductions
 at LMUL 8 and VLMAX against the 200-cycle bound of the specification. Both
 builds ran it in the simulator (``make test-sim-small`` and
 ``make test-sim-large`` with that test), and the small build also ran it in
-Verilator (``make test-verilator-small``).
+Verilator (``make test-verilator-small``). The table gives the range over
+both simulators, seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -90,7 +91,7 @@ Verilator (``make test-verilator-small``).
      - Behind an older ``vfredosum``
    * - Small (128 and 256 elements)
      - 154 to 155 cycles
-     - 110 to 120 cycles
+     - 110 to 125 cycles
      - 163 cycles
    * - Large (512 and 1,024 elements)
      - 166 to 167 cycles
