@@ -1079,13 +1079,14 @@ The tree was chosen over folding rows in the lane groups' FMA and FP misc
 pipes because that needs fold micro-ops in decode, the RS banks and the lane
 groups, and takes lane cycles from the context's own element-wise work,
 while saving only the fold and final nodes, two of the ``NumLanes + 1``
-nodes. The area cost of the tree is large, however. With FMA nodes the large build's XLU grows from 34,000 to
-77,600 um2 in synthesis (``make synth-unit-sph_xlu``, run on the first
-version of the tree). A node's FMA keeps its multiplier array, a sum window
-of three significands and the matching shifter and leading-zero count,
-although one multiplicand is the constant 1.0. A dedicated adder of two
-significands would need roughly half of that, so it is the intended node.
-Until it is built the nodes remain FMAs, and the figure above stands.
+nodes. The area cost of the tree is large, however. With FMA nodes the
+large build's XLU grows from 34,000 to 77,600 um2 in synthesis
+(``make synth-unit-sph_xlu``, run on the first version of the tree). A
+node's FMA keeps its multiplier array, a sum window of three significands
+and the matching shifter and leading-zero count, although one multiplicand
+is the constant 1.0. A dedicated adder of two significands is expected to
+need about half of that and is the intended node, but it has not been built
+or synthesized, so the nodes remain FMAs.
 
 A ``vrgather`` with LMUL ``m`` always has ``m`` micro-ops, one per
 destination register, none dropped, because any index can reach any source
@@ -1172,8 +1173,8 @@ context in the XLU. An older job of the same context, such as a long
 VLMAX at LMUL 8 is 512 elements at SEW 64 and 1,024 at SEW 32 in the large
 build, and 128 and 256 in the small build, which has the same bound.
 ``xlu_fredusum_latency`` measures it at the top level on both builds, with
-every source ready before the reduction is issued and with sources that
-become ready one row a cycle.
+every source ready before the reduction is issued, with the sources loaded
+just ahead of it, and behind an older ``vfredosum``.
 
 The mask step of a masked lane micro-op is a read step like any other, so it
 waits behind the read grants of every context that requests the port. The
