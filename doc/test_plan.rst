@@ -361,7 +361,9 @@ reference model, and those of ``dv/tests/list_xlu.txt`` through the
      - ``vfredosum`` against sequential SoftFloat sums, bit for bit
    * - ``xlu_fredusum_exact``
      - ``vfredusum`` against SoftFloat sums in the tree order of the build,
-       bit for bit, from ``dv/tests/gen_xlu_vectors.py``
+       bit for bit with their flags, from ``dv/tests/gen_xlu_vectors.py``.
+       The reference model's prediction of each sum and of its read-back is
+       not used, because the model still adds in element order
    * - ``xlu_fredusum_latency``
      - ``vfredusum``, ``vfredmin`` and ``vfredmax`` at LMUL 8 and VLMAX
        (512 and 1,024 elements in the large build, 128 and 256 in the small
