@@ -807,16 +807,20 @@ every response, register and memory byte.
        by two owners shows as wrong data, and a register never returned
        shows as a hang under the watchdog.
    * - ``iso_shared_return``
-     - Every other context loads three LMUL 8 groups within one memory
-       latency of 300 cycles, so the last two groups are renamed onto shared
-       registers and stay there as architectural state, and then goes idle.
-       The test fails unless the idle contexts committed more shared
-       registers than the pool can spare beside context 0's cap of 24, and
-       then holds no shared register within 20,000 cycles. Context 0 then
-       renames four LMUL 8 loads at once and must hold exactly its cap of
-       shared registers. Every register of every context is stored and
-       compared at the end, so a copy micro-op that moved the wrong data
-       shows as wrong data.
+     - Every other context renames v1 to v31 behind a load whose line the
+       memory holds, with its RS minimum at 0 so that it sends no copies.
+       Once its spare private registers are taken, the later moves land in
+       shared registers and stay there as architectural state, and the
+       context goes idle. The test fails unless the idle contexts committed
+       more shared registers than the pool can spare beside context 0's cap of
+       24, and unless they keep them for 500 cycles while copies are held off.
+       Their RS minimums are then set back to 2, and they must hold no shared
+       register within ``8 S + 64`` cycles for the ``S`` registers they hold
+       together (the bound of the microarchitecture guide, section Copy
+       micro-ops). Context 0 then renames four LMUL 8 loads at once and must
+       hold exactly its cap of shared registers. Every register of every
+       context is stored and compared at the end, so a copy micro-op that
+       moved the wrong data shows as wrong data.
    * - ``iso_flush_beside_chain``
      - Contexts 1 to 3 run vle64 followed by a vfmacc.vv that chains on the
        load rows, at LMUL 8. Context 0 runs the same chain with younger work

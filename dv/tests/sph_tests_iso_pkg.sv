@@ -339,6 +339,60 @@ package sph_tests_iso_pkg;
       end
     endfunction
 
+    // Area of the held load and its data, clear of the buffers above and of the dump
+    localparam longint unsigned HeldOffset = 64'hE_8000;
+
+    static function bit [31:0] rs_value(int minimum, int cap);
+      return {19'h0, 5'(cap), 3'h0, 5'(minimum)};
+    endfunction
+
+    static function int rs_cap_reset();
+      return Small ? 12 : 8;
+    endfunction
+
+    // Set a context's RS minimum in every bank, keeping the reset cap
+    task set_rs_min(int ctx, int minimum);
+      apb.write(ctx_reg(ctx, RegRs), rs_value(minimum, rs_cap_reset()));
+      apb.check(ctx_reg(ctx, RegRs), rs_value(minimum, rs_cap_reset()), 32'h1F1F);
+    endtask
+
+    // Rename v1 to v31 behind a load whose line the memory holds. Once the spare private
+    // registers are taken, the later moves land in shared registers and keep them as
+    // architectural state when the load returns. The moves give every register known data.
+    function longint unsigned add_shared_take(int ctx);
+      longint unsigned line = ctx_base(ctx) + HeldOffset;
+      int port = int'((line / InterleaveBytes) % NumPorts);
+      preload_bytes(line, LineBytes);
+      ports[port].hold_line(line, 0);
+      add(ctx, rvv::vsetvli(5, 10, 64, 1), LineBytes / 8);
+      add(ctx, rvv::vle(64, 1, 11), line);
+      add(ctx, rvv::vsetvli(5, 10, 64, 1), vlmax(64, 1));
+      for (int v = 2; v < NumArchRegs; v++) add(ctx, rvv::vmv_v_x(v, 12), {$urandom(), $urandom()});
+      return line;
+    endfunction
+
+    // Release the held line once the context has offered its whole program or waited long enough
+    task release_when_renamed(int ctx, longint unsigned line, int limit = 2000);
+      int port = int'((line / InterleaveBytes) % NumPorts);
+      int waited = 0;
+      while (cores[ctx].next < cores[ctx].prog.size() && waited < limit) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      wait_cycles(100);
+      sph_tb_log::info($sformatf(
+                       "context %0d: %0d shared registers held behind the held load, line released",
+                       ctx,
+                       probe_shared_held[ctx]
+                       ));
+      ports[port].release_line(line, 0);
+    endtask
+
+    // Cycles within which copies return the given number of shared registers
+    static function int copy_return_bound(int shared);
+      return 8 * shared + 64;
+    endfunction
+
     // Keep every fed context's queue ahead of its issue
     task feed();
       forever begin
@@ -1178,8 +1232,8 @@ package sph_tests_iso_pkg;
   // renames destinations from the shared pool up to its cap
   class sph_test_iso_shared_return extends sph_test_iso_base;
     int cap = 24;
-    int return_limit = 20000;
-    int leftover = 0;
+    int hold_cycles = 500;
+    longint unsigned held_lines[NumCtx];
 
     function new(string name, virtual sph_tb_if vif);
       super.new(name, vif);
@@ -1191,7 +1245,7 @@ package sph_tests_iso_pkg;
       for (int c = 0; c < NumCtx; c++) begin
         use_ctx(c, ctx_base(c), ctx_base(c) + WinSize);
         eager_core(c);
-        if (c != 0) add_load_groups(c, '{8, 16, 24});
+        if (c != 0) held_lines[c] = add_shared_take(c);
       end
     endfunction
 
@@ -1204,44 +1258,67 @@ package sph_tests_iso_pkg;
 
     virtual task body();
       int waited = 0;
-      int peak_committed = 0;
+      int held;
+      int bound;
+      int leftover;
+
+      // Hold off copies with an RS minimum of 0 while the other contexts fill their registers
       apb.write(ctx_reg(0, RegPreg), 32'(cap));
       apb.check(ctx_reg(0, RegPreg), 32'(cap), 32'h3F);
+      for (int c = 1; c < NumCtx; c++) set_rs_min(c, 0);
       start_cores();
-
-      // Let the other contexts finish and go idle
-      while (!cores_done()) begin
-        @(posedge vif.clk);
-        if (others_held(1) > peak_committed) peak_committed = others_held(1);
+      for (int c = 1; c < NumCtx; c++) begin
+        automatic int ctx = c;
+        fork
+          release_when_renamed(ctx, held_lines[ctx]);
+        join_none
       end
-      sph_tb_log::info($sformatf(
-                       "idle contexts hold %0d shared registers, at most %0d committed",
-                       others_held(
-                           0
-                       ),
-                       peak_committed
-                       ));
-      if (peak_committed <= NumSharedRegs - cap)
+      wait_cores();
+
+      // Check that the idle contexts keep their shared registers while copies are held off
+      held = others_held(0);
+      sph_tb_log::info(
+          $sformatf("idle contexts hold %0d shared registers, %0d committed", held, others_held(1)
+          ));
+      if (others_held(1) <= NumSharedRegs - cap)
         sph_tb_log::fail($sformatf(
                          "the other contexts committed only %0d shared registers, too few to test",
-                         peak_committed
+                         others_held(
+                             1
+                         )
+                         ));
+      wait_cycles(hold_cycles);
+      if (others_held(0) != held)
+        sph_tb_log::fail($sformatf(
+                         "idle contexts with an RS minimum of 0 went from %0d to %0d shared registers",
+                         held,
+                         others_held(
+                             0
+                         )
                          ));
 
-      // Wait for the copies to return every shared register
+      // Restore the RS minimums and wait for the copies to return every shared register
+      for (int c = 1; c < NumCtx; c++) apb.write(ctx_reg(c, RegRs), rs_value(2, rs_cap_reset()));
+      bound = copy_return_bound(held) + 2;
       while (others_held(
           0
-      ) != 0 && waited < return_limit) begin
+      ) != 0 && waited < bound) begin
         @(posedge vif.clk);
         waited++;
       end
       leftover = others_held(0);
-      sph_tb_log::info(
-          $sformatf(
-          "%0d shared registers still held by idle contexts after %0d cycles", leftover, waited));
+      sph_tb_log::info($sformatf(
+                       "%0d shared registers still held by idle contexts %0d cycles after the RS write",
+                       leftover,
+                       waited
+                       ));
       if (leftover != 0)
-        sph_tb_log::fail(
-            $sformatf(
-            "idle contexts kept %0d shared registers for %0d cycles", leftover, return_limit));
+        sph_tb_log::fail($sformatf(
+                         "idle contexts kept %0d of %0d shared registers for %0d cycles, the bound",
+                         leftover,
+                         held,
+                         bound
+                         ));
 
       // Rename four LMUL 8 loads at once in context 0, then check every context's registers
       probe_shared_peak[0] = 0;
