@@ -1257,6 +1257,7 @@ package sph_tests_iso_pkg;
     endfunction
 
     virtual task body();
+      longint unsigned line;
       int waited = 0;
       int held;
       int bound;
@@ -1320,9 +1321,16 @@ package sph_tests_iso_pkg;
                          bound
                          ));
 
-      // Rename four LMUL 8 loads at once in context 0, then check every context's registers
+      // Rename v0 to v31 of context 0 behind a held load, then check every context's registers
       probe_shared_peak[0] = 0;
-      add_load_groups(0, '{8, 16, 24, 0});
+      line = ctx_base(0) + HeldOffset;
+      preload_bytes(line, LineBytes);
+      ports[int'((line/InterleaveBytes)%NumPorts)].hold_line(line, 0);
+      add(0, rvv::vsetvli(5, 10, 64, 1), LineBytes / 8);
+      add(0, rvv::vle(64, 0, 11), line);
+      for (int v = 1; v < NumArchRegs; v++) add(0, rvv::vmv_v_x(v, 12), {$urandom(), $urandom()});
+      release_when_renamed(0, line);
+      wait_cores();
       for (int c = 0; c < NumCtx; c++) add_dump(c, ctx_base(c) + WinSize - dump_bytes());
       wait_cores();
       sph_tb_log::info(
