@@ -532,6 +532,85 @@ before this release's merges the small build in Verilator passed
 beside the held scatter against 0.536 alone, 99.2%). The large build and the
 other seeds run in CI.
 
+Store drain and copy micro-op tests
+-----------------------------------
+
+These tests run from ``dv/tests/list_drain_copy.txt`` and cover findings R1
+to R3, R8 and R9 of the review of the closure changes as built (see the
+design review). Memory and every register are checked against the reference
+model. The order of handshakes is taken at the AXI ports, and shared
+registers are counted by the rename probe in ``dv/tests/sph_iso_probe.sv``.
+Where a test holds copy micro-ops off, it sets the context's RS minimum to 0,
+because a context with an RS minimum of 0 sends no copies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``store_then_load_line``
+     - R2. Sixteen rounds on context 0, each on a line X of its own. A
+       ``vsuxei64.v`` of 8 elements that fill X in random order, or a
+       ``vsse64.v`` of 8 elements over X with a stride of 8 or -8 bytes, is
+       followed by a ``vle64.v`` of X and a store of what it read. Every
+       second pair of rounds has a FENCE between the store and the load. Reads
+       and B responses come after exactly 40 cycles, with no backpressure, and
+       the core offers back to back. The load must return the stored data, its
+       read of X must be accepted after the store's last B on X, and a fence
+       must answer after that B. Seeds 1 and 2
+   * - ``flush_during_scatter``
+     - R1. Ten rounds on context 0 of a ``vsuxei64.v`` at LMUL 8 and VLMAX
+       over a 64 KiB table, followed by 0 to 24 independent adds and a
+       ``vle64.v`` or ``vlse64.v`` that crosses the window bound at a random
+       element, and then a FENCE. Context 0 has weight 1, and the other
+       contexts keep the sorter intake busy at weight 8 with the strided loads
+       of ``drain_weighted_intake``, so the scatter's groups trickle through
+       the sorter over many cycles. Each fence must answer within 20,000
+       cycles of the trap and after the last B of the scatter's lines, and
+       memory must match. The test fails unless at least one trap is answered
+       while the scatter has written some but not all of its lines. Seeds 1
+       and 2
+   * - ``drain_weighted_intake``
+     - R3. Context 0 at weight 1 runs four ``vsuxei64.v`` at LMUL 8 while the
+       other contexts at weight 8 keep ``vlse64.v`` at LMUL 8 with a stride of
+       8 or 16 bytes queued, so that each of their sorter groups takes one or
+       two lines and they offer a group at the intake in most cycles. Memory
+       and every register must match. The finding's case has three loading
+       contexts, so only the large build runs it in full. The small build has
+       one loading context beside context 0.
+   * - ``copy_under_busy_rename``
+     - R8. Context 0 renames v1 to v31 behind a load whose line the memory
+       holds, with copies held off, and goes idle holding shared registers.
+       Contexts 1 and 2 (context 1 alone on the small build) meanwhile keep
+       a ``vsetvli`` offered in every cycle. Context 0's RS minimum is then
+       set back to 2, and its shared count must reach 0 within the bound of
+       the microarchitecture guide (section Copy micro-ops), ``8 S + 64``
+       cycles for ``S`` shared registers, counted from two cycles after the
+       RS write because copies could not start earlier. The test reports how
+       many ``vsetvli`` were accepted meanwhile.
+   * - ``copy_disabled_ctx``
+     - R9. The last context renames v1 to v31 with copies held off, goes
+       idle holding shared registers, and is disabled. Its RS minimum is then
+       set to 2, which the sum check accepts because it counts only enabled
+       contexts, after contexts 0 and 1 raised theirs to 8 (context 0 to 16
+       on the small build). Context 1 keeps the lane groups busy with FMAs at
+       weight 15. Context 0 then dispatches exactly its minimum of micro-ops
+       behind a held load. The disabled context's shared count must not
+       change, and context 0 must never wait at rename for an RS entry
+       (the rename probe's RS causes stay at 0). The context is then enabled
+       again and every register is checked. On the small build no context
+       keeps the lane groups busy, so a copy would leave its RS entry sooner.
+
+On this release's RTL the small build in Verilator passes
+``store_then_load_line`` (seeds 1 and 2), ``flush_during_scatter`` (seeds 1
+and 2, with one of the ten traps answered mid-drain in each seed),
+``drain_weighted_intake`` and ``copy_disabled_ctx`` (seed 1). In
+``copy_disabled_ctx`` the disabled context kept all 23 of its shared
+registers. ``copy_under_busy_rename`` fails and is listed as a known issue,
+because context 0 returned none of its 23 shared registers in 1,000 cycles
+against the bound of 250, while context 1 had 1,004 ``vsetvli`` accepted. The
+large build and the simulator have not run these tests yet.
+
 Lane group testbench
 --------------------
 
@@ -817,8 +896,8 @@ every response, register and memory byte.
        Their RS minimums are then set back to 2, and they must hold no shared
        register within ``8 S + 64`` cycles for the ``S`` registers they hold
        together (the bound of the microarchitecture guide, section Copy
-       micro-ops). Context 0 then renames four LMUL 8 loads at once and must
-       hold exactly its cap of shared registers. Every register of every
+       micro-ops). Context 0 then renames v0 to v31 behind a held load and
+       must hold exactly its cap of shared registers. Every register of every
        context is stored and compared at the end, so a copy micro-op that
        moved the wrong data shows as wrong data.
    * - ``iso_flush_beside_chain``
