@@ -249,6 +249,12 @@ package sph_ref_pkg;
     AluFcvtFX
   } sph_ref_alu_e;
 
+  // One value of the unordered reduction tree, or empty
+  typedef struct {
+    bit full;
+    longint unsigned value;
+  } sph_ref_tree_t;
+
   // Memory access forms
   typedef enum {
     AccessUnit,
@@ -1406,16 +1412,23 @@ package sph_ref_pkg;
         known &= element_known;
       end
 
-      // Fold them, rounding every FP step. vfredusum adds in element order too.
+      // Take vfredusum, vfredmin and vfredmax through the cross-lane unit's tree
+      if (is_fp && funct6 != F6Fredosum) begin
+        bit [4:0] fflags = 5'b0;
+        acc = unordered_reduce(ctx, req, acc, fflags);
+        result.fflags = fflags;
+        result.fflags_known = known && fred_flags_checked;
+        elem_write(ctx, vd, 0, size, acc, known);
+        ctx_vstart[ctx] = 0;
+        return result;
+      end
+
+      // Fold the rest in element order, rounding every FP step
       for (int k = 1; k < operands.size(); k++) begin
         longint unsigned x = operands[k];
         int flags = 0;
         if (is_fp) begin
-          case (funct6)
-            F6Fredmin: acc = fp_min_max(acc, x, sew, 1'b0, flags);
-            F6Fredmax: acc = fp_min_max(acc, x, sew, 1'b1, flags);
-            default:   acc = sph_ref_fp_addsub(acc, x, 0, sew == 64, int'(req.frm), flags);
-          endcase
+          acc = sph_ref_fp_addsub(acc, x, 0, sew == 64, int'(req.frm), flags);
           result.fflags |= flags[4:0];
         end else begin
           case (funct6)
@@ -1432,12 +1445,100 @@ package sph_ref_pkg;
         acc &= mask_sew;
       end
 
-      // A lone NaN scalar may or may not be made canonical
+      // A lone NaN scalar of vfredosum may or may not be made canonical
       if (is_fp && operands.size() == 1 && fp_is_nan(acc, sew)) known = 1'b0;
       result.fflags_known = known && !(is_fp && !fred_flags_checked);
       elem_write(ctx, vd, 0, size, acc, known);
       ctx_vstart[ctx] = 0;
       return result;
+    endfunction
+
+    // Join two tree values. An empty side passes the other through with its bits unchanged.
+    protected function sph_ref_tree_t tree_join(bit [5:0] funct6, int sew, int frm,
+                                                sph_ref_tree_t x, sph_ref_tree_t y,
+                                                inout bit [4:0] fflags);
+      sph_ref_tree_t joined;
+      int flags = 0;
+      if (!x.full) return y;
+      if (!y.full) return x;
+      joined.full = 1'b1;
+      case (funct6)
+        F6Fredmin: joined.value = fp_min_max(x.value, y.value, sew, 1'b0, flags);
+        F6Fredmax: joined.value = fp_min_max(x.value, y.value, sew, 1'b1, flags);
+        default:   joined.value = sph_ref_fp_addsub(x.value, y.value, 0, sew == 64, frm, flags);
+      endcase
+      if (sew == 32) joined.value &= 64'hFFFF_FFFF;
+      fflags |= flags[4:0];
+      return joined;
+    endfunction
+
+    // Even and odd positions of a SEW 32 row form trees of their own
+    protected static function int side_of(int position, int sew);
+      return (sew == 32) ? position % 2 : 0;
+    endfunction
+
+    // Complete binary tree, joining neighbours level by level
+    protected function sph_ref_tree_t tree_levels(bit [5:0] funct6, int sew, int frm,
+                                                  sph_ref_tree_t leaves[$], inout bit [4:0] fflags);
+      while (leaves.size() > 1) begin
+        sph_ref_tree_t level[$];
+        for (int k = 0; k < leaves.size(); k += 2)
+        level.push_back(tree_join(funct6, sew, frm, leaves[k], leaves[k+1], fflags));
+        leaves = level;
+      end
+      return leaves[0];
+    endfunction
+
+    // Rows through the tree into eight partial values, then the final chain
+    protected function longint unsigned unordered_reduce(
+        int ctx, core_issue_t req, longint unsigned scalar, inout bit [4:0] fflags);
+      bit [5:0] funct6 = req.insn[31:26];
+      bit vm = req.insn[25];
+      int vs2 = int'(req.insn[24:20]);
+      int sew = get_sew(ctx);
+      int size = sew / 8;
+      int frm = int'(req.frm);
+      int row_elems = (sew == 64) ? NumLanes : 2 * NumLanes;
+      int rows = RowsPerReg * get_lmul(ctx);
+      sph_ref_tree_t partial[8];
+      sph_ref_tree_t total;
+
+      partial[0] = '{full: 1'b1, value: scalar};
+      for (int k = 1; k < 8; k++) partial[k] = '{full: 1'b0, value: 0};
+
+      for (int q = 0; q < rows; q++) begin
+        sph_ref_tree_t leaves[2][$];
+        sph_ref_tree_t row_value;
+        sph_ref_tree_t even;
+        sph_ref_tree_t odd;
+
+        // Collect the leaves, even and odd positions apart at SEW 32
+        for (int p = 0; p < row_elems; p++) begin
+          longint unsigned i = longint'(q * row_elems + p);
+          sph_ref_tree_t leaf = '{full: 1'b0, value: 0};
+          bit unused_known;
+          if (i < ctx_vl[ctx]) begin
+            leaf.full = vm ? 1'b1 : mask_bit(ctx, i, unused_known);
+            if (leaf.full) leaf.value = elem_read(ctx, vs2, i, size, unused_known);
+          end
+          leaves[side_of(p, sew)].push_back(leaf);
+        end
+
+        // Reduce the row and fold it into its partial value
+        if (sew == 64) begin
+          row_value = tree_levels(funct6, sew, frm, leaves[0], fflags);
+        end else begin
+          even = tree_levels(funct6, sew, frm, leaves[0], fflags);
+          odd = tree_levels(funct6, sew, frm, leaves[1], fflags);
+          row_value = tree_join(funct6, sew, frm, even, odd, fflags);
+        end
+        partial[q%8] = tree_join(funct6, sew, frm, partial[q%8], row_value, fflags);
+      end
+
+      // Chain the partial values
+      total = partial[0];
+      for (int k = 1; k < 8; k++) total = tree_join(funct6, sew, frm, total, partial[k], fflags);
+      return total.value;
     endfunction
 
     // vrgather: indices at or past VLMAX give 0
