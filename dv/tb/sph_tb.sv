@@ -57,6 +57,7 @@ module sph_tb;
     if (test == null) test = sph_tests_xlu_directed_pkg::sph_tests_create(name, tb_if);
     if (test == null) test = sph_tests_review_pkg::sph_tests_create(name, tb_if);
     if (test == null) test = sph_tests_fsum_pkg::sph_tests_create(name, tb_if);
+    if (test == null) test = sph_tests_fred_pkg::sph_tests_create(name, tb_if);
     if (test == null) begin
       $display("TEST FAILED: %s: no such test", name);
       $fatal(1);

@@ -344,6 +344,58 @@ package sph_tests_review_pkg;
       for (int c = 0; c < osum_ctx; c++) cores[c].go = 1;
       wait_cores();
     endtask
+
+    // Cycles from acceptance to response of a context's ordered or unordered FP reductions
+    function void reduction_spans(int ctx, bit ordered, ref longint unsigned starts[$],
+                                  ref longint unsigned ends[$]);
+      foreach (cores[ctx].prog[i]) begin
+        bit [31:0] insn = cores[ctx].prog[i].insn;
+        bit is_fred = insn[6:0] == OpcodeOpV && insn[14:12] == Opfvv &&
+            insn[31:26] inside {F6Fredusum, F6Fredosum, F6Fredmin, F6Fredmax};
+        if (!is_fred || ((insn[31:26] == F6Fredosum) != ordered)) continue;
+        if (!cores[ctx].accept_cycle.exists(i) || !cores[ctx].resp_cycle.exists(i)) continue;
+        starts.push_back(cores[ctx].accept_cycle[i]);
+        ends.push_back(cores[ctx].resp_cycle[i]);
+      end
+    endfunction
+
+    // Cycles in which reductions of both kinds and contexts were in flight together
+    function longint unsigned overlap_cycles(int ctx_a, bit ordered_a, int ctx_b, bit ordered_b);
+      longint unsigned starts_a[$];
+      longint unsigned ends_a[$];
+      longint unsigned starts_b[$];
+      longint unsigned ends_b[$];
+      longint unsigned total = 0;
+      reduction_spans(ctx_a, ordered_a, starts_a, ends_a);
+      reduction_spans(ctx_b, ordered_b, starts_b, ends_b);
+      foreach (starts_a[i]) begin
+        foreach (starts_b[k]) begin
+          longint unsigned first = (starts_a[i] > starts_b[k]) ? starts_a[i] : starts_b[k];
+          longint unsigned last = (ends_a[i] < ends_b[k]) ? ends_a[i] : ends_b[k];
+          if (last > first) total += last - first;
+        end
+      end
+      return total;
+    endfunction
+
+    // Check that the reductions really ran at once
+    virtual task final_checks();
+      longint unsigned beside_osum = overlap_cycles(0, 1'b0, osum_ctx, 1'b1);
+      super.final_checks();
+      sph_tb_log::info($sformatf(
+                       "context 0 had unordered reductions in flight beside ordered sums for %0d cycles",
+                       beside_osum
+                       ));
+      if (beside_osum == 0) sph_tb_log::fail("no unordered reduction ran beside an ordered sum");
+      if (osum_ctx == 2) begin
+        longint unsigned together = overlap_cycles(0, 1'b0, 1, 1'b0);
+        sph_tb_log::info(
+            $sformatf(
+            "contexts 0 and 1 had unordered reductions in flight together for %0d cycles", together
+            ));
+        if (together == 0) sph_tb_log::fail("the two contexts never reduced at once");
+      end
+    endtask
   endclass
 
   // ELEMOPS counts the body of a merge once
