@@ -26,7 +26,7 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall lint/verilator.vlt --top-module
 VERILATOR_TB := $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal \
 	-Wno-lint -Wno-style --top-module sph_tb -CFLAGS -O1 -x-assign unique -x-initial unique
 
-.PHONY: all ci lint lint-format test test-header test-fpu test-store test-lane-group test-isc test-lsq-load test-verilator test-sim elab coverage clean coalescing formal \
+.PHONY: all ci lint lint-format test test-header test-model test-fpu test-store test-lane-group test-isc test-lsq-load test-verilator test-sim elab coverage clean coalescing formal \
 	$(addprefix test-verilator-,$(BUILDS)) $(addprefix test-sim-,$(BUILDS)) $(addprefix lint-,$(BUILDS)) \
 	$(addprefix elab-,$(BUILDS))
 
@@ -81,7 +81,25 @@ cov_build = $(if $(filter $(1),$(COVER_BUILD)),$(COV_FLAGS))
 cov_run = $(if $(filter $(1),$(COVER_BUILD)),+verilator+coverage+file+$(COV_DAT_DIR)/$(2).dat)
 
 # Self-checking tests in Verilator and in the simulator, both builds
-test: test-header test-fpu test-store test-lane-group test-isc test-lsq-load test-verilator test-sim
+test: test-header test-model test-fpu test-store test-lane-group test-isc test-lsq-load test-verilator test-sim
+
+# Reference model's FP reductions against SoftFloat, both builds
+MODEL_TB_SOURCES := rtl/sph_pkg.sv dv/model/sph_ref_pkg.sv dv/model/sph_ref_fred_tb.sv $(TB_C)
+MODEL_SEED ?= 1
+VERILATOR_MODEL := $(VERILATOR) --binary -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
+	--top-module sph_ref_fred_tb -CFLAGS -O1
+
+test-model: $(addprefix test-model-,$(BUILDS))
+	@mkdir -p $(BUILD)/results && echo "$(words $(BUILDS)) 0" > $(BUILD)/results/model.txt
+
+$(addprefix test-model-,$(BUILDS)): test-model-%:
+	@mkdir -p $(BUILD)/model_tb_$*
+	@echo "test: reference model's FP reductions, $* build"
+	$(VERILATOR_MODEL) $(DEFINE_$*) -Mdir $(BUILD)/model_tb_$*/verilator -o sim $(MODEL_TB_SOURCES) \
+	  > $(BUILD)/model_tb_$*/verilator_build.log 2>&1 \
+	  || { tail -40 $(BUILD)/model_tb_$*/verilator_build.log; exit 1; }
+	$(BUILD)/model_tb_$*/verilator/sim +seed=$(MODEL_SEED) +out=$(BUILD)/model_tb_$*/fred_cases.txt
+	$(PYTHON) dv/model/check_fred.py $(BUILD)/model_tb_$*/fred_cases.txt
 
 # FP units against SoftFloat vectors
 FPU_TB_F := dv/unit/fpu/sph_fpu_tb.f
