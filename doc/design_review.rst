@@ -572,10 +572,11 @@ reviewed from the plan alone, and the plan carries the fixes of C1 to C6.
      - Spike adds ``vfredusum`` in element order, so a program test whose
        expected value comes from a tree-ordered sum could differ.
      - Moderate, test oracle
-     - ``vfredusum`` still adds in element order in this release. No
-       program test takes an expected value from a ``vfredusum`` (see the
-       test plan).
-     - The program tests, with the test plan's note.
+     - The reference model reduces ``vfredusum`` in the tree order that
+       the microarchitecture guide specifies. No program test takes an
+       expected value from a ``vfredusum`` (see the test plan).
+     - The program tests, with the test plan's note, and ``fred_order``
+       against the model.
    * - C6
      - A full 16-entry memory-order queue at half the throughput rate
        follows from decode running ahead of a slower stage, so the queue

@@ -10,7 +10,9 @@ block. A transaction-level reference model, written from this documentation
 alone, executes every accepted instruction in program order and predicts
 each response and the final memory image. Vector registers are checked by
 storing them to memory at the end of a test. FP results of the model come
-from the host's IEEE arithmetic, independent of the design.
+from the host's IEEE arithmetic, independent of the design. The model's FP
+reductions are themselves checked against SoftFloat by ``make test-model``
+(see "Reference model check" below).
 
 Every test runs on both builds, in the simulator and in Verilator, from a
 random register state, with assertions on, and ends under a cycle watchdog.
@@ -424,19 +426,23 @@ source (``dv/tests/cases/rvv``) and both traces contain.
      - The four programs above, one per context
      - None
 
-No program takes an expected value from a ``vfredusum``. The block adds
-``vfredusum`` in element order in this release, as Spike does, but a program
-that uses it must take that value from the reference model or use data whose
-sums are exact in any order, and it must be added to this table.
+No program takes an expected value from a ``vfredusum``, so every expected
+value in the program tests comes from Spike, and the replay's own model run
+agrees with it. A program that uses ``vfredusum`` must take that value from
+the reference model, which follows the tree order of the cross-lane unit, or
+use data whose sums are exact in any order (integers well inside the
+significand, for example), and it must be added to this table with the choice
+made.
 
 Reduction, counter and review tests
 -----------------------------------
 
 These tests run from ``dv/tests/list_review.txt``. Every response, register
-and memory byte is predicted by the reference model. The unordered FP
-reductions add in element order, as the microarchitecture guide states for
-this release, and the model reproduces them bit for bit with the flags of
-every add. C1 to C4 name the findings of the review of the
+and memory byte is predicted by the reference model. The model reduces
+``vfredusum``, ``vfredmin`` and ``vfredmax`` in the tree order of the
+microarchitecture guide ("Unordered FP reductions") and ``vfredosum`` in
+element order, bit for bit with the flags of every add or compare. C1 to C4
+name the findings of the review of the
 changes after the first complete landing (the sorter's entry rule, the
 streaming store drain, the flush through boundary registers and a commit
 meeting its own flush).
@@ -461,7 +467,10 @@ meeting its own flush).
      - Contexts 0 and 1 run the reductions of ``fred_random`` while context
        2 runs six ``vfredosum.vs`` at LMUL 8 that started first. On the small
        build context 0 reduces and context 1 alternates ordered and
-       unordered sums. Seeds 1 and 2
+       unordered sums. The test fails unless context 0's unordered
+       reductions were in flight beside an ordered sum and, on the large
+       build, beside context 1's unordered reductions, counted in cycles
+       from acceptance to response. Seeds 1 and 2
    * - ``merge_elemops``
      - Six merges (``vmerge.vvm`` with vd apart, on vs1 and on vs2,
        ``vmerge.vxm``, ``vmerge.vim`` and ``vfmerge.vfm``) at SEW 32 and 64
@@ -535,6 +544,54 @@ before this release's merges the small build in Verilator passed
 ``ctx_disable`` and ``sorter_hold_rate`` (the gathers kept 0.532 AR per cycle
 beside the held scatter against 0.536 alone, 99.2%). The large build and the
 other seeds run in CI.
+
+Unordered FP reduction tests
+----------------------------
+
+These tests run from ``dv/tests/list_fred.txt`` on context 0. Each round
+loads a source group into v8 to v15, a mask into v0 and a scalar into v16,
+and every reduction is read back by ``vfmv.f.s``, so that its value and its
+flags are checked in the completion responses against the reference model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``fred_order``
+     - 32 rounds over both SEWs and LMUL 1 to 8, each with two
+       ``vfredusum.vs`` in different rounding modes, a ``vfredmin.vs``, a
+       ``vfredmax.vs`` and, every fourth round, a ``vfredosum.vs``. The data
+       are drawn so that the grouping decides the result: powers of two just
+       past the precision beside small values they absorb or cancel, ones
+       beside a power of two so that sums land on ties, values and their
+       negations so that partial sums are exact zeros of either sign,
+       specials with overflow, and subnormals. vl is VLMAX, one short of it,
+       at or one off a row boundary, 1 to 3, or 0. The masks are all set,
+       all clear, random, one element a row, or only the rows that fold into
+       one of the eight partial values. Scalars include signed zeros and
+       NaNs with payloads. Seeds 1 to 3
+   * - ``fred_corners``
+     - At both SEWs and in every rounding mode, masked and not: no active
+       element (all masked off, or tail past vl) with a quiet NaN with
+       payload, a signaling NaN and -0 as the scalar, which must come back
+       unchanged without a flag, and vl = 0, which leaves vd as it was; exact zeros from 1 + -1 and signed zeros, whose sign
+       depends on the rounding mode; signaling NaNs masked off or in the
+       tail, which raise nothing, and active ones, which raise invalid;
+       infinities of both signs, overflow of the largest value, and ties
+       against a power of two
+
+Reference model check
+~~~~~~~~~~~~~~~~~~~~~
+
+``make test-model`` builds the reference model alone with a small driver
+(``dv/model/sph_ref_fred_tb.sv``) for each build, runs 4,000 random FP
+reductions (``vfredusum``, ``vfredosum``, ``vfredmin`` and ``vfredmax`` at
+both SEWs, LMUL 1 to 8, every rounding mode, masked and not, with specials,
+subnormals and data whose grouping matters), and recomputes every result and
+its flags with SoftFloat in ``dv/model/check_fred.py``, which implements the
+tree order of the microarchitecture guide on its own. The check fails on any
+difference and when no case is read.
 
 Lane group testbench
 --------------------
