@@ -544,6 +544,9 @@ before this release's merges the small build in Verilator passed
 ``ctx_disable`` and ``sorter_hold_rate`` (the gathers kept 0.532 AR per cycle
 beside the held scatter against 0.536 alone, 99.2%). The large build and the
 other seeds run in CI.
+The ``fred_random`` and ``fred_two_ctx`` results above were taken while the
+model added ``vfredusum`` in element order, before the tree order, and have
+not been repeated against the tree-ordered model.
 
 Unordered FP reduction tests
 ----------------------------
