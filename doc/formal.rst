@@ -32,9 +32,9 @@ go to ``build/results/formal.txt``, which ``dv/summary.py`` adds to the CI
 total. Work folders, logs and counterexample traces go to
 ``build/formal/``.
 
-CI runs ``make formal`` after the mutants. The CPU limits add up to about 39
-minutes, so four jobs finish within 10 minutes even if every proof uses its
-whole limit. The whole target is meant to take under 5 minutes with four
+CI runs ``make formal`` after the mutants, three proofs at a time. The CPU
+limits add up to 38 minutes, so three jobs finish within 13 minutes even if
+every proof uses its whole limit. The whole target is meant to take under 5 minutes with four
 jobs, which has not been measured on an idle host (see Results).
 
 Sizes
@@ -69,7 +69,7 @@ parameters.
      - 4
    * - Memory-order queue
      - ``MoqEntries``
-     - 16
+     - 32
      - 4
 
 At these sizes rename has 16 physical registers, two private registers per
@@ -178,8 +178,13 @@ measured.
        queue has no burst waiting for its B. A fence completes only when no
        older entry is an unfinished store or has a burst waiting.
      - k-induction, depth 3, bitwuzla
-     - Unbounded, 87 s, on the queue before its walkers moved into
-       ``sph_lsq_moq_walk``. Not run in this release (see below)
+     - Unbounded, 24 s alone (25 s CPU)
+   * - ``sph_lsq_moq cover``
+     - Same
+     - A load waits on an older store whose burst waits for its B, and a
+       fence completes with a younger entry behind it
+     - Cover, depth 12, bitwuzla
+     - Reached at steps 6 and 4, 31 s alone (27 s CPU)
 
 Grant bound
 -----------
@@ -254,8 +259,9 @@ Every harness starts in reset. Reset may be asserted again at any time.
   configuration is held constant after reset, with shared caps of at most
   the pool's size, and every other input is free.
 * Memory-order queue: a memory micro-op commits only for a ready entry that
-  the walker has reached, and the last one of an entry only after the
-  walker has left it. An entry takes at most 8 store commits. The store
+  its walker has reached (the store walker for stores, the load walker for
+  loads and fences), and the last one of an entry only after both walkers
+  have left it. An entry takes at most 8 store commits. The store
   drain opens a burst only for a ready, unfinished store in the queue that
   is committed or has committed store micro-ops, with at most 3 bursts open
   per entry, and every B closes an open burst. Descriptors, flushes,
@@ -286,11 +292,20 @@ The queue's harness checks these ports of ``sph_lsq_moq``: ``head_o``,
 ``ent_blocked_o``, ``ent_unfinished_o``, ``ent_lo_o`` and ``ent_hi_o``, with
 ``desc_valid_i``, ``desc_ready_o``, ``moq_tail_o``, ``commit_i``,
 ``burst_inc_i``, ``burst_inc_moq_i``, ``burst_dec_i``, ``burst_dec_moq_i``,
-``rpt_valid_o``, ``rpt_done_o`` and ``rpt_grant_i``. It reads the walker
-pointer ``wk_q`` and, for the induction, ``valid_q``, ``ready_q``,
-``committed_q``, ``keep_q``, ``cuops_q``, ``bursts_q``, ``wk_state_q`` and
-the descriptor pipeline (``b_valid_q``, ``b_idx_q``, ``c_valid_q`` and
-``c_idx_q``).
+``rpt_valid_o``, ``rpt_done_o`` and ``rpt_grant_i``. It reads the pointer
+``wk_q`` of both walkers (``u_load_walk`` and ``u_store_walk``) to place the
+commits, and the load walker's ``load_grant`` to tell a fence's report from a
+store's. For the induction it also reads ``valid_q``, ``ready_q``,
+``committed_q``, ``keep_q``, ``cuops_q``, ``bursts_q``, ``wk_state_q`` of
+both walkers and the descriptor pipeline (``b_valid_q``, ``b_idx_q``,
+``c_valid_q`` and ``c_idx_q``).
+
+The properties take a store's state from ``ent_unfinished_o`` and from the
+bursts opened and closed on ``burst_inc_i`` and ``burst_dec_i``, never from
+the queue's own test of a finished store. A change to when a store counts as
+finished (for example, a strided or indexed store held until its last
+group's lines reach an offer queue) keeps them as they are, although the
+induction may then need the new state tied to the model as well.
 
 Simulation checks
 -----------------
@@ -380,12 +395,12 @@ Not proved
   pools, the registered weights) are not part of the proof. The grant bound
   of a requester that has waited uses the accumulator's limit, not its
   credit when the wait began.
-* The memory-order queue's proof is not run by ``make formal`` in this
-  release. Its harness reads the walker's registers (``wk_q``,
-  ``wk_state_q``) inside ``sph_lsq_moq``, and the walker has since moved
-  into two ``sph_lsq_moq_walk`` instances (one for loads, one for stores),
-  so the harness no longer elaborates. It has to be ported to the two
-  walkers before the proof can run again.
+* The memory-order queue's proof assumes that both walkers have left an
+  entry before its last commit. Only its own walker's report is a rule of
+  the neighbours. The other walker steps over an entry of the other kind in
+  one cycle, and commits come at most one a cycle, so it follows from that
+  rule, but an attempt to prove it as an assertion instead of an assumption
+  was not inductive at depth 3 and was not pursued.
 * The grant bound and the memory-order queue's ordering properties are not
   yet checked in simulation. Their bound checkers were written but not run,
   because the simulator build did not finish on the loaded host, so they

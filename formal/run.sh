@@ -21,6 +21,8 @@ proofs=(
   "sph_isc.sby prove 180"
   "sph_wdrr_arb.sby n4_grants 180"
   "sph_wdrr_arb.sby n4_prove 120"
+  "sph_lsq_moq.sby prove 120"
+  "sph_lsq_moq.sby cover 120"
   "sph_wdrr_arb.sby n2_cover 120"
   "sph_wdrr_arb.sby n2_grants 60"
   "sph_wdrr_arb.sby n2_prove 60"

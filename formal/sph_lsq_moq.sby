@@ -12,12 +12,13 @@ cover: depth 12
 smtbmc bitwuzla
 
 [script]
-read_slang -D SPH_BUILD_SMALL sph_pkg.sv sph_lsq_pkg.sv sph_lsq_st_pkg.sv sph_lsq_moq.sv sph_lsq_moq_formal.sv --top sph_lsq_moq_formal
+read_slang -D SPH_BUILD_SMALL sph_pkg.sv sph_lsq_pkg.sv sph_lsq_st_pkg.sv sph_lsq_moq_walk.sv sph_lsq_moq.sv sph_lsq_moq_formal.sv --top sph_lsq_moq_formal
 prep -top sph_lsq_moq_formal
 
 [files]
 sph_pkg.sv ../build/formal/sizes/moq/sph_pkg.sv
 ../rtl/sph_lsq_pkg.sv
 ../rtl/sph_lsq_st_pkg.sv
+../rtl/sph_lsq_moq_walk.sv
 ../rtl/sph_lsq_moq.sv
 sph_lsq_moq_formal.sv

@@ -246,21 +246,26 @@ module sph_lsq_moq_formal
   end
 
   // Keep the neighbours to their part of the protocol
-  // A memory micro-op commits only after the walker has reported it, and the last one only
-  // after the walker has left its entry.
-  // The store drain opens bursts only for committed stores that are unfinished, and every B
-  // closes one open burst.
-  moq_ptr_t walk_rel;
+  // A memory micro-op commits only after its walker has reported it, and the last one only after
+  // both walkers have left its entry. The store drain opens bursts only for committed stores
+  // that are unfinished, and every B closes one open burst.
+  moq_ptr_t load_rel;
+  moq_ptr_t store_rel;
+  moq_ptr_t own_rel;
+  moq_ptr_t commit_rel;
 
-  assign walk_rel = u_dut.wk_q - head;
+  assign load_rel   = u_dut.u_load_walk.wk_q - head;
+  assign store_rel  = u_dut.u_store_walk.wk_q - head;
+  assign commit_rel = commit - head;
+  assign own_rel    = is_store[commit_idx] ? store_rel : load_rel;
 
   always_comb begin
     if (rst_ni) begin
       if (commit_mem) begin
         assume (ent_ready[commit_idx]);
         assume (int'(store_commits_q[commit_idx]) < UopsPerInsn);
-        assume (moq_ptr_t'(commit - head) <= walk_rel);
-        if (commit_i.last) assume (moq_ptr_t'(commit - head) < walk_rel);
+        assume (commit_rel <= own_rel);
+        if (commit_i.last) assume ((commit_rel < load_rel) && (commit_rel < store_rel));
       end
       if (burst_inc_i) begin
         assume (in_queue[burst_inc_moq_i] && ent_ready[burst_inc_moq_i]);
@@ -318,9 +323,9 @@ module sph_lsq_moq_formal
   moq_idx_t walk_idx;
   logic fence_done;
 
-  assign walk_idx = u_dut.wk_q[MoqW-1:0];
-  assign fence_done = rpt_valid && rpt_done && rpt_grant_i && in_queue[walk_idx] &&
-      ent_ready[walk_idx] && is_fence[walk_idx];
+  assign walk_idx = u_dut.u_load_walk.wk_q[MoqW-1:0];
+  assign fence_done = u_dut.load_grant && rpt_done && in_queue[walk_idx] && ent_ready[walk_idx] &&
+      is_fence[walk_idx];
 
   always_comb begin
     if (rst_ni && fence_done) begin
@@ -342,6 +347,9 @@ module sph_lsq_moq_formal
   end
 
   // Tie the model to the entries so that induction holds
+  moq_idx_t store_idx;
+
+  assign store_idx = u_dut.u_store_walk.wk_q[MoqW-1:0];
   moq_idx_t stage_b_idx;
   moq_idx_t stage_c_idx;
 
@@ -352,8 +360,10 @@ module sph_lsq_moq_formal
     if (rst_ni) begin
       assert (occupancy <= moq_ptr_t'(N));
       assert (moq_ptr_t'(commit - head) <= occupancy);
-      assert (walk_rel <= occupancy);
-      assert (moq_ptr_t'(commit - head) <= walk_rel);
+      assert (load_rel <= occupancy);
+      assert (store_rel <= occupancy);
+      assert (commit_rel <= load_rel);
+      assert (commit_rel <= store_rel);
       if (u_dut.b_valid_q) begin
         assert (in_queue[stage_b_idx] && !u_dut.ready_q[stage_b_idx]);
         assert (moq_ptr_t'(rel[stage_b_idx]) == occupancy - 1'b1);
@@ -384,8 +394,11 @@ module sph_lsq_moq_formal
         if (in_queue[i] && !before_commit[i] && (open_q[i] != '0))
           assert (store_commits_q[i] != '0);
       end
-      if (u_dut.wk_state_q != '0) begin
-        assert ((walk_rel < occupancy) && ent_ready[walk_idx] && !is_fence[walk_idx]);
+      if (u_dut.u_load_walk.wk_state_q != '0) begin
+        assert ((load_rel < occupancy) && ent_ready[walk_idx] && is_load[walk_idx]);
+      end
+      if (u_dut.u_store_walk.wk_state_q != '0) begin
+        assert ((store_rel < occupancy) && ent_ready[store_idx] && is_store[store_idx]);
       end
     end
   end
