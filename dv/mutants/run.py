@@ -61,6 +61,29 @@ def run_test(cmd, work, test, timeout):
     return "killed", log
 
 
+def prove_equivalent(row, work, timeout):
+    """Run the row's equivalence proof of the original file against the mutated copy."""
+    template = pathlib.Path(row["test"][len("eqy:"):])
+    config = work / "proof.eqy"
+    config.write_text(template.read_text().format(
+        rtl=pathlib.Path("rtl").resolve(), gold=pathlib.Path(row["file"]).resolve(),
+        gate=(work / row["file"]).resolve()))
+    log = work / "proof.log"
+    print(f"{row['id']}: proving equivalence with {template}", flush=True)
+    try:
+        with open(log, "w") as out:
+            code = subprocess.run(["eqy", "-f", str(config), "-d", str(work / "proof"), "-j", "2"],
+                                  stdout=out, stderr=subprocess.STDOUT, timeout=timeout).returncode
+    except subprocess.TimeoutExpired:
+        return "time-out", log
+    except FileNotFoundError:
+        return "no equivalence checker", log
+    # The checker leaves an empty file named after its verdict in its folder
+    if code == 0 and (work / "proof" / "PASS").exists():
+        return "proved equivalent", log
+    return "not proved", log
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/table.tsv")
@@ -71,6 +94,7 @@ def main():
                         help="tests tried in order for rows that name none")
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--proof-timeout", type=int, default=900)
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--summary", default="", help="file that receives 'killed failed'")
     parser.add_argument("--known", default="dv/tests/known_issues.txt",
@@ -93,6 +117,9 @@ def main():
         work = make_copy(row, pathlib.Path(args.work) / row["id"])
         if work is None:
             return row, "line gone", None, None
+        if row.get("test", "").startswith("eqy:"):
+            verdict, log = prove_equivalent(row, work, args.proof_timeout)
+            return row, verdict, row["test"], log
         tests = [row["test"]] if row.get("test") else all_tests
         verdict, log, test = "survived", None, None
         for test in tests:
@@ -110,6 +137,9 @@ def main():
             elif verdict == "killed":
                 killed += 1
                 print(f"{row['id']} {row['unit']}: killed by {test}", flush=True)
+            elif verdict == "proved equivalent":
+                killed += 1
+                print(f"{row['id']} {row['unit']}: proved equivalent by {test}", flush=True)
             elif verdict == "survived" and row["id"] in known:
                 known_failed += 1
                 print(f"{row['id']} {row['unit']}: KNOWN SURVIVOR: {known[row['id']]} ({log})",
