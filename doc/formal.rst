@@ -311,8 +311,11 @@ Simulation checks
 -----------------
 
 The properties below are also written as concurrent SVA in bound checkers,
-which ``rtl/sph_check.f`` binds into every top-level test. The grant bound
-and the memory-order queue's properties have no bound checker yet.
+which ``rtl/sph_check.f`` binds into every top-level test. The checkers of the
+grant bound and of the memory-order queue have run with the tests of
+``dv/tests/list_mem.txt`` on the small build in the simulator
+(``make test-sim-small``), where none fired, but not yet in Verilator or on
+the large build.
 
 .. list-table::
    :header-rows: 1
@@ -325,6 +328,13 @@ and the memory-order queue's properties have no bound checker yet.
    * - Arbiter cycle bound
      - ``a_wait_bound`` in ``sph_wdrr_arb_props``, counted only while the
        assumptions above hold
+   * - Arbiter grant bound
+     - ``a_grant_bound`` and ``a_grant_each_cycle`` in ``sph_wdrr_arb_props``,
+       counted only while every requester asks at cost 1 with a nonzero
+       weight (see below)
+   * - Memory-order queue
+     - ``a_load_block_row``, ``a_load_held``, ``a_burst_in_queue`` and
+       ``a_fence_after_b`` in ``rtl/check/sph_lsq_moq_order_check.sv``
    * - Sorter groups and contexts
      - ``a_group_kept`` and ``a_group_context`` in
        ``formal/sph_isc_props.sv``, and the per-layer context check of
@@ -401,10 +411,15 @@ Not proved
   one cycle, and commits come at most one a cycle, so it follows from that
   rule, but an attempt to prove it as an assertion instead of an assumption
   was not inductive at depth 3 and was not pursued.
-* The grant bound and the memory-order queue's ordering properties are not
-  yet checked in simulation. Their bound checkers were written but not run,
-  because the simulator build did not finish on the loaded host, so they
-  are not part of ``rtl/sph_check.f``.
+* In simulation the grant bound counts a requester ``c`` at ``max(B[c],
+  4 w[c]) + 4 w[c]`` only while its credit has stayed within ``max(B[c],
+  4 w[c])`` since the wait began, with no ``wait_i``, no other cost and no
+  change of weight or burst credit. Every other requester is counted at the
+  accumulator's limit. The configuration writes the weights after reset, so
+  a top-level test often checks the looser bound. The rename, select and
+  return crossbar arbiters ask at cost 1. The arbiters with a fixed cost of
+  7 never meet the condition, and the read port's request arbiter meets it
+  only while every request is a single beat.
 * Progress within a bound for the minimum shares of the store data buffer
   and of tracker allocation is not proved. The fairness and isolation
   measurements and the ``iso_min_share_*`` tests cover them in simulation.

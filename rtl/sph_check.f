@@ -9,6 +9,7 @@ rtl/check/sph_lg_collector_check.sv
 rtl/check/sph_rs_bank_check.sv
 rtl/check/sph_lsq_check.sv
 rtl/check/sph_lsq_moq_check.sv
+rtl/check/sph_lsq_moq_order_check.sv
 rtl/check/sph_lsq_wrport_check.sv
 rtl/check/sph_lsq_sdb_check.sv
 rtl/check/sph_lsq_sdb_credit_check.sv
