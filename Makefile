@@ -35,11 +35,12 @@ all: ci
 # CI runs its checks in lanes side by side, each with a few jobs, because every testbench build
 # ends in a long single-threaded compile. Coverage is reported once every lane has left its data.
 CI_JOBS ?= 2
-CI_JOBS_verilator-large ?= 4
-CI_JOBS_verilator-small ?= 4
-CI_LANES := checks sim verilator-large verilator-small proofs
-CI_checks := lint elab test-header test-fpu test-store test-lane-group test-isc test-lsq-load
-CI_sim := test-sim
+CI_JOBS_verilator-large ?= 3
+CI_JOBS_verilator-small ?= 3
+CI_LANES := checks sim-large sim-small verilator-large verilator-small proofs
+CI_checks := lint elab test-header test-model test-fpu test-store test-lane-group test-isc test-lsq-load
+CI_sim-large := test-sim-large
+CI_sim-small := test-sim-small
 CI_verilator-large := test-verilator-large
 CI_verilator-small := test-verilator-small
 CI_proofs := formal mutants
