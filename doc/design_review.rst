@@ -623,8 +623,10 @@ shown in the transfer row change.
        scatter groups are in the drain and the sorter, and memory must
        match the reference. A copy whose sorter drops store groups on a
        flush fails it. ``flush_keeps_committed_store`` covers a unit-stride
-       store at the top level. No top-level test yet flushes a context
-       while its scatter has groups in the sorter.
+       store at the top level, and ``flush_during_scatter`` traps a younger
+       load while a long scatter of its context drains, though at the
+       ports it can only show that some of the scatter's lines were sent
+       before the trap, not that a group sat in the sorter.
    * - R2
      - A ``vsuxei64`` of one group, then a ``vle64`` of the same line. The
        store counts as drained once its group is read, but its burst is
@@ -638,7 +640,9 @@ shown in the transfer row change.
        and its effect at the ports are stated in the drain section.
      - ``sph_lsq_drain_check`` asserts in every top-level test that a
        store counted as finished has no group between its drain read and
-       the offer queues. No top-level test yet runs the directed case.
+       the offer queues. ``store_then_load_line`` runs the directed case
+       with an indexed and a strided store and a fence at the shortest
+       memory latency.
    * - R3
      - A weight-1 drain beside three weight-8 strided load streams. The
        drain may read until 16 groups are unposted, but only 4 fit in its
@@ -651,6 +655,7 @@ shown in the transfer row change.
        and that no group is read without room. ``make test-store`` drains
        16 weight-1 scatters beside weight-8 load groups at the intake and
        checks that the queue fills. A copy without the withhold fails it.
+       ``drain_weighted_intake`` runs the case at the top level.
    * - R4
      - An indexed load group that waits at the shared index reader's output
        for its context's intake turn holds the reader for every context.
@@ -697,9 +702,10 @@ shown in the transfer row change.
        eight, the contexts with copies taking turns. The microarchitecture
        guide states the bound on the return of ``S`` shared registers.
      - An issue checker assertion fails when a ready copy waits 8 cycles
-       for each context of the build. No test keeps rename busy beside an
-       idle context yet, so the bound is not measured, and
-       ``iso_shared_return`` is a known issue.
+       for each context of the build. ``copy_under_busy_rename`` keeps
+       rename busy with a ``vsetvli`` a cycle beside an idle context that
+       holds shared registers, against the stated bound, and
+       ``iso_shared_return`` times the return behind a loop.
    * - R9
      - A disabled context's copy micro-op takes an RS entry inside an
        enabled context's unused minimum.
@@ -707,7 +713,8 @@ shown in the transfer row change.
      - A disabled context sends no copies and keeps its shared registers
        until it is enabled again.
      - An issue checker assertion fails on a copy of a disabled context.
-       No test disables a context that holds shared registers.
+       ``copy_disabled_ctx`` disables a context that holds shared
+       registers and checks that no other context waits for an RS entry.
    * - R10
      - The reduction latency test asks the small build for 512 elements at
        SEW 64 and LMUL 8, past its VLMAX of 128.
