@@ -8,9 +8,8 @@ package sph_tests_xlu_pkg;
 
   typedef sph_ref_progs rvv;
 
-  // FP reductions report no exception flags yet, a known issue. Only the
-  // ordered-sum test checks them until they do.
-  localparam bit FredFlagsChecked = 1'b0;
+  // Check the flags of every FP reduction
+  localparam bit FredFlagsChecked = 1'b1;
 
   // Whole-register helpers on context 0
   class sph_test_xlu extends sph_test_arith;
