@@ -34,8 +34,7 @@ limit and a wall-clock limit, and an undecided proof fails. Register ownership
 in rename is proved without a bound with two active contexts at 16 physical
 registers, the memory-order queue's ordering at 4 entries, and the arbiter's
 grant bound at two and four requesters. The bound checkers of the queue's
-ordering and of the grant bound are written for the proofs but not yet bound
-into simulation.
+ordering and of the grant bound also run in every top-level test.
 
 Mutants
 -------
@@ -128,16 +127,52 @@ release's RTL where a run finished:
      - gather phase register, from the job head
      - ``make synth-unit-sph_xlu``
 
-``sph_lsq``, ``sph_lane_group``, ``sph_rs_bank`` and ``sph_cfg`` were not
-synthesized on this release's RTL, and neither was the whole large build
-(``make synth``), whose runs ran out of memory on the loaded host. The
-previous release's whole-build run missed in every unit (-290 to -1,947 ps).
-This release registers the flush, epochs and commits at every receiving unit
-(``sph_flush_stage``, ``sph_commit_stage``) and splits the FMA's
-leading-zero count per slice, but the effect on the whole build is not
-measured. The RS quota's ready output still reaches rename's arbitration
-through logic in both units, and decode's descriptor valid is combinational
-from the issue channel.
+The unit runs above are from before the FP reduction tree and the copy slot
+were merged, apart from ``sph_issue``, which includes the copy slot.
+
+The whole large build (``make synth``) was synthesized on this release's RTL
+on an otherwise idle host, in about 12 minutes (4,071,055 cells, 693,654 um2
+before layout). It misses 400 MHz in every unit but the CTU. Synthesis
+reported that the clock was out of reach and aimed at what it could reach,
+so every figure but the worst can be pessimistic by up to the worst miss.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst setup slack (ps)
+     - Worst endpoint and its start
+   * - ``sph_lsq``
+     - -936
+     - the read port's order candidate, from the other port's line read
+   * - ``sph_xlu``
+     - -723
+     - the fold adder's leading-zero count of the FP reduction tree
+   * - ``sph_lane_group``
+     - -623
+     - the FMA's leading-zero count
+   * - ``sph_rs_bank``
+     - -477
+     - the load row register, from an entry's row state
+   * - ``sph_issue``
+     - -470
+     - the instruction queue count, from the store data buffer's context
+   * - ``sph_isc``
+     - -245
+     - the sorter input, from the drain's line poster
+   * - ``sph_cfg``
+     - -49
+     - the APB error flag, from the APB request
+   * - ``sph_ctu``
+     - +403
+     - ROB full, from the head pointer
+
+The next worst paths run from the lane group's flush stage into the sorted
+group RAM's bypass flag (-906 ps), from the sorter's output into the group
+RAM's write data (-834 ps) and from the store data buffer's check read into
+its RAM bypass (-808 ps). Many of the worst paths cross a unit boundary
+without a register, so the unit-alone runs do not show them. None of these
+paths was mended in this release.
 
 Layout
 ------
