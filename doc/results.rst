@@ -49,20 +49,67 @@ count was rebuilt).
 Throughput, fairness, isolation and coalescing
 ----------------------------------------------
 
-These were not measured again on this release's RTL. The large testbench
-could not be built on the loaded host in the time available, so the figures
-below are those of the previous release's RTL.
+The throughput loop was measured on this release's RTL. Fairness,
+isolation and coalescing were not measured again, so their figures below
+are those of earlier releases' RTL.
 
-* Throughput (``make throughput``): 7.91 FP64 FMAs per cycle against 13.6,
-  the same with three idle contexts enabled. In that run the instruction
-  queue was full 95% of the time, rename waited for RS entries in 63% of the
-  cycles, and each read port held about 95 early lines. This release posts
-  load rows apart from stores (a second walker per memory-order queue),
-  deepens the memory-order queue to 32 entries, lets store transfer rows
-  take only idle VRF banks and returns idle contexts' shared registers, and
-  ``make throughput`` now prints the budget table of the specification
-  (occupancy and idle FMA cycles while full, per queue). None of this was
-  measured.
+* Throughput (``make throughput``, large build, seed 1): 12.19 FP64 FMAs per
+  cycle over 96 iterations (76.2% of 16) against 13.6, up from 7.91 on the
+  previous release. The same loop with the three other contexts enabled and
+  idle gives 12.19, and so does the run after three contexts were meant to
+  leave registers in the shared pool, but that run's idle contexts held no
+  shared register when the loop started, so it does not test their return.
+  The budget table of that run (4,032-cycle window, FMA pipes idle for 960
+  cycles) is below. The instruction queue is full in 93% of the window, the
+  RS entries of the loop's context are at their limit in 43% and the read
+  trackers in 29%. Which of these starves the FMA pipes was not analysed
+  further in this release. The table prints 0 as the store data buffer's limit, which
+  is a fault of the report, not of the buffer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resource
+     - Held on average
+     - Limit
+     - Cycles full
+     - FMA idle cycles while full
+   * - Instruction queue
+     - 15.93
+     - 16
+     - 3,744
+     - 864
+   * - Memory-order queue
+     - 18.64
+     - 32
+     - 0
+     - 0
+   * - ROB
+     - 17.10
+     - 32
+     - 0
+     - 0
+   * - Store data buffer
+     - 9.79
+     - (see above)
+     - 0
+     - 0
+   * - RS entries
+     - 8.56
+     - 10
+     - 1,728
+     - 672
+   * - Read trackers
+     - 94.05
+     - 104
+     - 1,152
+     - 192
+   * - Write trackers
+     - 20.19
+     - 52
+     - 0
+     - 0
+
 * Fairness (``make fairness``): at most 0.1% off each share at weights
   1:1:2:4 on the load and FMA loop. Mixed kernels were far from their shares
   (gathers against the SEW 64 loop up to 93.5% off), without a target.
