@@ -37,6 +37,7 @@ all: ci
 CI_JOBS ?= 2
 CI_JOBS_verilator-large ?= 3
 CI_JOBS_verilator-small ?= 3
+CI_JOBS_proofs ?= 3
 CI_LANES := checks sim-large sim-small verilator-large verilator-small proofs
 CI_checks := lint elab test-header test-model test-fpu test-store test-lane-group test-isc test-lsq-load
 CI_sim-large := test-sim-large
@@ -310,9 +311,12 @@ $(addprefix synth-unit-,$(SYNTH_UNITS)): synth-unit-%:
 	@mkdir -p $(BUILD)/syn/$*
 	@$(call SYNTH_RUN,$*,$(BUILD)/syn/$*,$(RTL_large))
 
-# Deliberate one-line faults, each run against its test in the simulator
+# Deliberate one-line faults, each run against its test in the simulator. The wall-clock limit
+# only stops a stuck run, because each mutant builds its own model while the other CI lanes load
+# every core, and a run that hits it counts as a survivor, never as a kill.
+MUTANT_TIMEOUT ?= 1800
 mutants:
-	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --work $(BUILD)/mutants --summary $(BUILD)/results/mutants.txt \
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --work $(BUILD)/mutants --summary $(BUILD)/results/mutants.txt \
 	  --run "$(call SIM_RUN,1,{cache}) -f {rtl} -f {check} -f {models} -f $(TB_F) $(TB_C) \
 	    +test={test} +seed=1"
 
