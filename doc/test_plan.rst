@@ -1222,8 +1222,13 @@ runs of the small build (every top-level list, and the lane group, sorter,
 load path and store testbenches) and the FP testbench are built with
 Verilator's line and user coverage, so each of those runs is both a test run
 and a coverage run. The large build runs in Verilator without coverage and
-both builds run in the simulator, so every test still runs four times. CI
-then runs the report (``make coverage-report``), and ``make coverage`` runs
+both builds run in the simulator, so every test still runs four times in
+``make test``. CI (``make ci``) runs every test three times: both builds in
+the simulator and the small build in Verilator. The large build's Verilator
+runs are left to ``make test`` and ``make test-verilator-large``, because
+that model took most of an hour to compile while the other CI lanes loaded
+every core, and the same tests of the large build still run in CI in the
+simulator. CI then runs the report (``make coverage-report``), and ``make coverage`` runs
 the tests and the report on their own. The small build was chosen because
 its model builds and runs in a fraction of the large build's time. Lines
 that only the large build reaches (the second AXI port, contexts 2 and 3)
