@@ -13,9 +13,11 @@ Test suite and coverage
 elaboration, the formal proofs and the mutants. The Verilator runs of the
 small build (top-level lists and unit testbenches) and the FP testbench are
 built with line, branch and cover-point coverage, so one run serves as the
-test and the coverage run. The large build runs in Verilator without
-instrumentation and both builds run in the simulator, so every test of the
-suite runs four times, as before. Coverage is therefore measured on the small
+test and the coverage run. In ``make test`` the large build also runs in
+Verilator without instrumentation and both builds run in the simulator, so
+every test runs four times. CI leaves out the large build's Verilator runs,
+so there every test runs three times (the test plan's section on coverage
+gives the reason). Coverage is therefore measured on the small
 build, the unit testbenches and the FP testbench. Lines that only the large
 build reaches (the second AXI port, contexts 2 and 3) count as missed.
 
@@ -39,8 +41,12 @@ ordering and of the grant bound also run in every top-level test.
 Mutants
 -------
 
-``dv/mutants/table.tsv`` lists deliberate test bugs. This release drew new
-rows so that each of the eight units has at least three. A row whose mutant
+``dv/mutants/table.tsv`` lists deliberate test bugs. Each of the eight units
+has at least three rows. Rows M39 and M55 are proved equivalent to the RTL
+with eqy, which ``make mutants`` runs for them. In the last CI run 13 mutant
+runs hit the 300 s wall-clock limit of that run while every core was loaded,
+which counts as no kill, so the limit is now 1,800 s; those rows were killed
+in the previous landing's run. A row whose mutant
 survives its test and has no killing test yet is listed in
 ``dv/tests/known_issues.txt`` with its id and does not fail CI. Two rows of the
 lane group's FMA left the table because their lines are gone (the leading-zero
