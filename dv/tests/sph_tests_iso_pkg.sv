@@ -512,10 +512,26 @@ package sph_tests_iso_pkg;
     task start_after_holders();
       int waited = 0;
       int held = 0;
+      int peak = 0;
+      bit busy = 1;
       for (int c = 1; c < NumCtx; c++) cores[c].go = 1;
-      for (int c = 1; c < NumCtx; c++) while (!cores[c].done()) @(posedge vif.clk);
-      for (int c = 1; c < NumCtx; c++) held += probe_shared_held[c];
-      sph_tb_log::info($sformatf("idle contexts hold %0d shared registers", held));
+
+      // Track the most shared registers the other contexts hold while they run
+      while (busy) begin
+        @(posedge vif.clk);
+        held = 0;
+        busy = 0;
+        for (int c = 1; c < NumCtx; c++) begin
+          held += probe_shared_held[c];
+          if (!cores[c].done()) busy = 1;
+        end
+        if (held > peak) peak = held;
+      end
+      sph_tb_log::info(
+          $sformatf(
+          "idle contexts hold %0d shared registers, at most %0d while they ran", held, peak));
+      if (peak == 0)
+        miss("the other contexts never held a shared register, so nothing was returned");
       while (held != 0 && waited < 20000) begin
         @(posedge vif.clk);
         waited++;
