@@ -81,7 +81,7 @@ run_one() {
   rm -f "$out/$name.result"
 
   TIMEFORMAT='%U %S'
-  { time (ulimit -t "$limit" && exec timeout "$wall" sby -f -d "$out/$name" "$file" $task \
+  { time (ulimit -t "$limit" && timeout "$wall" sby -f -d "$out/$name" "$file" $task \
     > "$out/$name.log" 2>&1); } 2> "$out/$name.cpu"
   code=$?
   cpu=$(awk '{printf "%d", $1 + $2; exit}' "$out/$name.cpu" 2>/dev/null)
@@ -90,7 +90,9 @@ run_one() {
     status=TIMEOUT
   elif ((code != 0)) && [ "${status:-}" = PASS ]; then
     status=ERROR
-  elif [ -n "$cpu" ] && ((cpu >= limit)); then
+  elif [ -z "$cpu" ]; then
+    status=NOCPUTIME
+  elif ((cpu >= limit)); then
     status=CPULIMIT
   fi
   printf 'formal: %-32s %-8s %4d s wall %4s s CPU (limit %d s)\n' "$name" "${status:-ERROR}" \

@@ -560,6 +560,20 @@ package sph_tests_iso_pkg;
       bit [31:0] memory_stalls;
       real rate;
       real target = 0.85 * real'(NumLanes);
+      int rs_cap;
+      int rdtrk_cap;
+
+      // Other caps for context 0, reported without a target
+      if ($value$plusargs("rs_cap=%d", rs_cap)) begin
+        apb.write(ctx_reg(0, RegRs), rs_value(2, rs_cap));
+        label = $sformatf("%s, RS cap %0d", label, rs_cap);
+        check = 0;
+      end
+      if ($value$plusargs("rdtrk_cap=%d", rdtrk_cap)) begin
+        apb.write(ctx_reg(0, RegRdTrk), {16'h0, 8'(rdtrk_cap), 8'd8});
+        label = $sformatf("%s, read-tracker cap %0d", label, rdtrk_cap);
+        check = 0;
+      end
       if (holders) begin
         start_after_holders();
       end else begin
