@@ -352,6 +352,7 @@ $(PERF_SIM): $(PERF_SOURCES)
 
 throughput: $(PERF_SIM)
 	@status=0; $(MEASURE) --test perf_throughput || status=1; \
+	  $(MEASURE) --report-only --test perf_throughput reset_caps; \
 	  $(MEASURE) --report-only --test perf_throughput idle_contexts; \
 	  $(MEASURE) --report-only --test perf_throughput shared_holders; \
 	  exit $$status

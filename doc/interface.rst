@@ -494,6 +494,12 @@ registers at ``0x100 + 0x80 * c``. All registers are 32 bits.
      - 0
      - [0] memory busy.
 
+A context that runs alone can take every shared entry, and needs to for the
+full rate of a streaming loop. Leave its minimums at their reset values and
+set its RS cap to 14 and its read-tracker cap to 120 (56 on the small build).
+Set the caps back when other contexts are enabled, or the lone context can
+hold the whole shared pool while they wait at their minimums.
+
 Minimums are reserved. Entries, slots and trackers below an enabled
 context's minimum are never given to another context, even while the owner
 is idle. A context holds at most its minimum plus its cap of each resource

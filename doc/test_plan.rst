@@ -1085,13 +1085,17 @@ then repeats vle64 v8, vfmacc.vv v16, v24, v8 and vse64 v16 over four source
 and four destination buffers. FMAs are counted at commit, from the
 completion responses: the window runs from the response of the 16th
 vfmacc.vv to that of the 112th, so it holds 96 x 512 FMAs, and the figure is
-that count over the window's cycles. The other contexts are disabled.
-``make throughput`` then repeats the run with them enabled and idle, where
-they keep their minimums, and reports it without a target. A third run
+that count over the window's cycles. The other contexts are disabled, and
+context 0 has the single-tenant caps of the interface specification (RS cap
+14, read-tracker cap 120). ``make throughput`` then repeats the run at the
+reset caps, and with the other contexts enabled and idle, where they keep
+their minimums, and reports both without a target. A fourth run
 (``shared_holders``) first lets every other context load three LMUL 8
 groups, which leaves shared registers holding its architectural state, and
-go idle. Context 0 starts once those registers have been returned or after
-20,000 cycles, and the figure is reported without a target.
+go idle. It reports the most shared registers those contexts held while they
+ran, and fails if they held none. Context 0 starts once those registers have
+been returned or after 20,000 cycles, and the figure is reported without a
+target.
 
 Probes bound into the units (``dv/tests/sph_perf_probe.sv``) count, over the
 same window, what each stage waits on: rename stalls by cause, instruction

@@ -19,6 +19,11 @@ package sph_tests_iso_pkg;
   localparam bit [11:0] RegDstall = 12'h38;
   localparam bit [11:0] RegMstall = 12'h3C;
 
+  // Caps of a context that runs alone, from the user guide
+  localparam int SingleRsCap = 14;
+  localparam int SingleRdTrkCapLarge = 120;
+  localparam int SingleRdTrkCapSmall = 56;
+
   // What holds each context, counted by the probes bound into rename, decode and the ROB
   typedef enum {
     ProbeDispatch,
@@ -560,19 +565,24 @@ package sph_tests_iso_pkg;
       bit [31:0] memory_stalls;
       real rate;
       real target = 0.85 * real'(NumLanes);
-      int rs_cap;
-      int rdtrk_cap;
+      int rs_cap = SingleRsCap;
+      int rdtrk_cap = Small ? SingleRdTrkCapSmall : SingleRdTrkCapLarge;
+      bit alone = !holders && !$test$plusargs("idle_contexts") && !$test$plusargs("reset_caps");
 
-      // Other caps for context 0, reported without a target
-      if ($value$plusargs("rs_cap=%d", rs_cap)) begin
-        apb.write(ctx_reg(0, RegRs), rs_value(2, rs_cap));
-        label = $sformatf("%s, RS cap %0d", label, rs_cap);
+      // Give context 0 the caps of a single tenant, or others reported without a target
+      if ($value$plusargs("rs_cap=%d", rs_cap) | $value$plusargs("rdtrk_cap=%d", rdtrk_cap)) begin
+        label = $sformatf("%s, RS cap %0d, read-tracker cap %0d", label, rs_cap, rdtrk_cap);
+        check = 0;
+        alone = 1;
+      end else if (alone) begin
+        label = $sformatf("%s, single-tenant caps", label);
+      end else begin
+        label = $sformatf("%s, reset caps", label);
         check = 0;
       end
-      if ($value$plusargs("rdtrk_cap=%d", rdtrk_cap)) begin
+      if (alone) begin
+        apb.write(ctx_reg(0, RegRs), rs_value(2, rs_cap));
         apb.write(ctx_reg(0, RegRdTrk), {16'h0, 8'(rdtrk_cap), 8'd8});
-        label = $sformatf("%s, read-tracker cap %0d", label, rdtrk_cap);
-        check = 0;
       end
       if (holders) begin
         start_after_holders();
