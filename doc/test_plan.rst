@@ -1090,9 +1090,10 @@ context 0 has the single-tenant caps of the interface specification (RS cap
 14, read-tracker cap 120). ``make throughput`` then repeats the run at the
 reset caps, and with the other contexts enabled and idle, where they keep
 their minimums, and reports both without a target. A fourth run
-(``shared_holders``) first lets every other context load three LMUL 8
-groups, which leaves shared registers holding its architectural state, and
-go idle. It reports the most shared registers those contexts held while they
+(``shared_holders``) first lets every other context write all of its
+registers behind a load whose line the memory model holds, which leaves
+shared registers holding its architectural state once the line is released,
+and go idle. It reports the most shared registers those contexts held while they
 ran, and fails if they held none. Context 0 starts once those registers have
 been returned or after 20,000 cycles, and the figure is reported without a
 target.

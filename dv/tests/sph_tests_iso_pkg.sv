@@ -470,6 +470,7 @@ package sph_tests_iso_pkg;
     string label = "throughput";
     bit check = 1;
     bit holders = 0;
+    longint unsigned held_lines[NumCtx];
     int warm = 16;
     int window = 96;
     int fma_index[$];
@@ -497,7 +498,7 @@ package sph_tests_iso_pkg;
         for (int c = 1; c < NumCtx; c++) begin
           use_ctx(c, ctx_base(c), ctx_base(c) + WinSize);
           eager_core(c);
-          add_load_groups(c, '{8, 16, 24});
+          held_lines[c] = add_shared_take(c);
         end
         label = $sformatf("throughput after %0d contexts left shared registers and went idle",
                           NumCtx - 1);
@@ -520,6 +521,12 @@ package sph_tests_iso_pkg;
       int peak = 0;
       bit busy = 1;
       for (int c = 1; c < NumCtx; c++) cores[c].go = 1;
+      for (int c = 1; c < NumCtx; c++) begin
+        automatic int ctx = c;
+        fork
+          release_when_renamed(ctx, held_lines[ctx]);
+        join_none
+      end
 
       // Track the most shared registers the other contexts hold while they run
       while (busy) begin
