@@ -335,22 +335,16 @@ programs:
 model:
 	dv/murphi/run.sh
 
-# Target measurements on the large build in Verilator, outside CI
+# Target measurements on the large build in the simulator, outside CI
 PERF_DIR := $(BUILD)/perf
-PERF_SIM := $(PERF_DIR)/obj/sim
 PERF_SEED ?= 1
-PERF_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f dv/*.f dv/tb/*.sv dv/tests/*.sv dv/model/*)
-MEASURE = $(PYTHON) dv/perf/measure.py --sim $(PERF_SIM) --seed $(PERF_SEED) --log-dir $(PERF_DIR)
+MEASURE = $(PYTHON) dv/perf/measure.py --seed $(PERF_SEED) --log-dir $(PERF_DIR) \
+	--run "$(call SIM_RUN,$(PERF_SEED),$(PERF_DIR)/cache) -f $(RTL_large) -f $(CHECK_F) \
+	  -f $(MODELS_F) -f $(TB_F) $(TB_C)"
 
 .PHONY: throughput fairness isolation
 
-$(PERF_SIM): $(PERF_SOURCES)
-	@echo "perf: building the large testbench"
-	@mkdir -p $(PERF_DIR)
-	$(VERILATOR_TB) -Mdir $(PERF_DIR)/obj -o sim -f $(RTL_large) -f $(CHECK_F) -f $(MODELS_F) \
-	  -f $(TB_F) $(TB_C) > $(PERF_DIR)/build.log 2>&1 || { tail -40 $(PERF_DIR)/build.log; exit 1; }
-
-throughput: $(PERF_SIM)
+throughput:
 	@status=0; $(MEASURE) --test perf_throughput || status=1; \
 	  $(MEASURE) --report-only --test perf_throughput reset_caps; \
 	  $(MEASURE) --report-only --test perf_throughput idle_contexts; \
@@ -358,14 +352,14 @@ throughput: $(PERF_SIM)
 	  exit $$status
 
 # Report the store loop and the mixed kernels also when the target is missed
-fairness: $(PERF_SIM)
+fairness:
 	@status=0; $(MEASURE) --test perf_fairness || status=1; \
 	  $(MEASURE) --report-only --test perf_fairness kernel=loop; \
 	  $(MEASURE) --report-only --test perf_mixed_sew; \
 	  $(MEASURE) --report-only --test perf_mixed_gather; \
 	  exit $$status
 
-isolation: $(PERF_SIM)
+isolation:
 	@status=0; $(MEASURE) --test perf_isolation || status=1; \
 	  $(MEASURE) --report-only --test perf_isolation aggressor=strided; \
 	  exit $$status

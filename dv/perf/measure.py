@@ -54,7 +54,7 @@ def print_budget(rows):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--sim", required=True, help="simulation binary")
+    parser.add_argument("--run", required=True, help="command that builds and runs a test")
     parser.add_argument("--test", required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--log-dir", required=True)
@@ -68,8 +68,7 @@ def main():
     suffix = "".join("." + p.replace("=", "-") for p in args.plusargs)
     log_path = log_dir / f"{args.test}{suffix}.seed{args.seed}.log"
     extra = " ".join(f"+{p}" for p in args.plusargs)
-    command = (f"{args.sim} +test={args.test} +seed={args.seed} {extra} "
-               f"+verilator+rand+reset+2 +verilator+seed+{args.seed}")
+    command = f"{args.run} +test={args.test} +seed={args.seed} {extra}"
     print(f"[{args.test}] running, log in {log_path}", flush=True)
     passed, figures, budget, failure = run(command, log_path, args.test)
 
