@@ -256,14 +256,14 @@ $(addprefix test-sim-,$(BUILDS)): test-sim-%:
 COALESCING_DIR := $(BUILD)/coalescing
 
 coalescing:
-	@mkdir -p $(COALESCING_DIR)/obj
+	@mkdir -p $(COALESCING_DIR)
 	$(PYTHON) dv/tests/gen_csr_streams.py --out $(COALESCING_DIR)/streams.hex
 	@echo mem_coalescing > $(COALESCING_DIR)/list.txt
 	@$(PYTHON) dv/run_tests.py --label coalescing --list $(COALESCING_DIR)/list.txt --seeds 1 --jobs 1 \
 	  --log-dir $(COALESCING_DIR) --timeout 3600 \
-	  --build "$(VERILATOR_TB) -Mdir $(COALESCING_DIR)/obj -o sim \
-	    -f $(RTL_large) -f $(CHECK_F) -f $(MODELS_F) -f $(TB_F) $(TB_C)" \
-	  --run "$(COALESCING_DIR)/obj/sim +test={test} +seed={seed} \
+	  --build "true" \
+	  --run "$(call SIM_RUN,{seed},$(COALESCING_DIR)/cache) -f $(RTL_large) -f $(CHECK_F) \
+	    -f $(MODELS_F) -f $(TB_F) $(TB_C) +test={test} +seed={seed} \
 	    +csr_file=$(abspath $(COALESCING_DIR))/streams.hex"; \
 	status=$$?; grep -h "coalescing:" $(COALESCING_DIR)/mem_coalescing.seed1.log; exit $$status
 
