@@ -34,17 +34,17 @@ all: ci
 
 # CI runs its checks in lanes side by side, each with a few jobs, because every testbench build
 # ends in a long single-threaded compile. Coverage is reported once every lane has left its data.
-# The large build's top-level tests run in the simulator only in CI, because its Verilator model
-# takes most of an hour to compile on eight loaded cores; make test still runs them in both.
+# CI runs each top-level test once per build: the large build in the simulator and the small
+# build in Verilator with coverage. make test also runs the large build in Verilator and the small
+# build in the simulator.
 CI_JOBS ?= 2
-CI_JOBS_sim-large ?= 3
+CI_JOBS_sim-large ?= 4
 CI_JOBS_verilator-small ?= 3
 CI_JOBS_proofs ?= 3
-CI_LANES := lint units sim-large sim-small verilator-small proofs
+CI_LANES := lint units sim-large verilator-small proofs
 CI_lint := lint elab test-header test-model
 CI_units := test-fpu test-store test-lane-group test-isc test-lsq-load
 CI_sim-large := test-sim-large
-CI_sim-small := test-sim-small
 CI_verilator-small := test-verilator-small
 CI_proofs := formal mutants
 

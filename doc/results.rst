@@ -15,9 +15,9 @@ small build (top-level lists and unit testbenches) and the FP testbench are
 built with line, branch and cover-point coverage, so one run serves as the
 test and the coverage run. In ``make test`` the large build also runs in
 Verilator without instrumentation and both builds run in the simulator, so
-every test runs four times. CI leaves out the large build's Verilator runs,
-so there every test runs three times (the test plan's section on coverage
-gives the reason). Coverage is therefore measured on the small
+every test runs four times. CI runs each test once per build, the large
+build in the simulator and the small build in Verilator (the test plan's
+section on coverage gives the reasons). Coverage is therefore measured on the small
 build, the unit testbenches and the FP testbench. Lines that only the large
 build reaches (the second AXI port, contexts 2 and 3) count as missed.
 

@@ -1051,8 +1051,8 @@ Planned tests
 Targets
 -------
 
-The measurements run on the large build in Verilator, outside CI, because
-each takes minutes. Each prints one line that starts with the target's name
+The measurements run on the large build in the simulator, outside CI,
+because each takes minutes. Each prints one line that starts with the target's name
 and fails when the target is missed.
 
 .. list-table::
@@ -1228,12 +1228,15 @@ load path and store testbenches) and the FP testbench are built with
 Verilator's line and user coverage, so each of those runs is both a test run
 and a coverage run. The large build runs in Verilator without coverage and
 both builds run in the simulator, so every test still runs four times in
-``make test``. CI (``make ci``) runs every test three times: both builds in
-the simulator and the small build in Verilator. The large build's Verilator
-runs are left to ``make test`` and ``make test-verilator-large``, because
-that model took most of an hour to compile while the other CI lanes loaded
-every core, and the same tests of the large build still run in CI in the
-simulator. CI then runs the report (``make coverage-report``), and ``make coverage`` runs
+``make test``. CI (``make ci``) runs every test twice, once on each build:
+the large build in the simulator and the small build in Verilator with
+coverage. The large build's Verilator runs are left to ``make test`` and
+``make test-verilator-large``, because that model took most of an hour to
+compile while the other CI lanes loaded every core. The small build's
+simulator runs are left to ``make test`` and ``make test-sim-small``, because
+the same tests on the same build already run in CI in Verilator, and the
+simulator's runs of the large build check the same assertions. CI then runs
+the report (``make coverage-report``), and ``make coverage`` runs
 the tests and the report on their own. The small build was chosen because
 its model builds and runs in a fraction of the large build's time. Lines
 that only the large build reaches (the second AXI port, contexts 2 and 3)
