@@ -351,10 +351,12 @@ throughput:
 	  $(MEASURE) --report-only --test perf_throughput shared_holders; \
 	  exit $$status
 
-# Report the store loop and the mixed kernels also when the target is missed
+# Check the load and FMA loop, the throughput loop and the gather kernel, and report the mixed
+# kernels without a target
 fairness:
 	@status=0; $(MEASURE) --test perf_fairness || status=1; \
-	  $(MEASURE) --report-only --test perf_fairness kernel=loop; \
+	  $(MEASURE) --test perf_fairness kernel=loop || status=1; \
+	  $(MEASURE) --test perf_fairness kernel=gather || status=1; \
 	  $(MEASURE) --report-only --test perf_mixed_sew; \
 	  $(MEASURE) --report-only --test perf_mixed_gather; \
 	  exit $$status

@@ -1121,14 +1121,13 @@ the other three against 1:1:2, and their total must reach at least 90% of
 the four-context total, because the idle context's share goes to the
 others.
 
-The target is checked on the load and FMA loop because it saturates the
-shared resources whatever the store path does. The throughput loop (with
-its vse64) was held by each context's own store drain before the drain read
-each row once per burst, and it now comes within 0.3% of each share as
-well. ``make fairness`` reports it without a target (``kernel=loop``), and
-two mixed cases as well: the SEW 32 loop on contexts 0 and 2 against the
-SEW 64 loop on 1 and 3, and gathers on contexts 0 and 2 against the
-SEW 64 loop on 1 and 3.
+``make fairness`` checks the same target on two more kernels, each run on
+all four contexts: the throughput loop with its vse64 (``kernel=loop``) and
+a gather kernel of the SpMV kind (``kernel=gather``), which repeats
+``vluxei64.v`` at LMUL 8 over random 8-byte offsets into a table of its own.
+It reports two mixed cases without a target: the SEW 32 loop on contexts 0
+and 2 against the SEW 64 loop on 1 and 3, and gathers on contexts 0 and 2
+against the SEW 64 loop on 1 and 3.
 
 **Isolation.** Context 0 is the victim. It issues a vle64 of 256 elements
 (LMUL 4) alone in flight, with a random gap of 10 to 60 cycles between

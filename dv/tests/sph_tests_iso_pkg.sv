@@ -661,14 +661,19 @@ package sph_tests_iso_pkg;
       string name;
       void'($value$plusargs("window_cycles=%d", window_cycles));
       void'($value$plusargs("windows=%d", windows));
-      // Other kernels on every context, reported without a target
+      // Other kernels on every context: the throughput loop and the gather kernel are checked too,
+      // the FMA kernel is reported without a target
       if ($value$plusargs("kernel=%s", name)) begin
-        kernel_e kind = name == "fma" ? KernelFma : name == "loadfma" ? KernelLoadFma : KernelLoop;
+        kernel_e kind;
+        case (name)
+          "fma": kind = KernelFma;
+          "loadfma": kind = KernelLoadFma;
+          "gather": kind = KernelGather;
+          default: kind = KernelLoop;
+        endcase
         foreach (kernel[c]) kernel[c] = kind;
-        if (kind != KernelLoadFma) begin
-          label = $sformatf("fairness-%s, %s", name, kernel_text(kind));
-          check = 0;
-        end
+        if (kind != KernelLoadFma) label = $sformatf("fairness-%s, %s", name, kernel_text(kind));
+        if (kind == KernelFma) check = 0;
       end
       watchdog.limit = 2000000;
       fixed_memory(100);
