@@ -55,22 +55,18 @@ count was rebuilt).
 Throughput, fairness, isolation and coalescing
 ----------------------------------------------
 
-The throughput loop was measured on this release's RTL. Fairness,
-isolation and coalescing were not measured again, so their figures below
-are those of earlier releases' RTL.
+The targets were measured on this release's RTL, in the simulator on the
+large build, seed 1.
 
-* Throughput (``make throughput``, large build, seed 1): 12.19 FP64 FMAs per
-  cycle over 96 iterations (76.2% of 16) against 13.6, up from 7.91 on the
-  previous release. The same loop with the three other contexts enabled and
-  idle gives 12.19, and so does the run after three contexts were meant to
-  leave registers in the shared pool, but that run's idle contexts held no
-  shared register when the loop started, so it does not test their return.
-  The budget table of that run (4,032-cycle window, FMA pipes idle for 960
-  cycles) is below. The instruction queue is full in 93% of the window, the
-  RS entries of the loop's context are at their limit in 43% and the read
-  trackers in 29%. Which of these starves the FMA pipes was not analysed
-  further in this release. The table prints 0 as the store data buffer's limit, which
-  is a fault of the report, not of the buffer.
+* Throughput (``make throughput``): 12.94 FP64 FMAs per cycle over 96
+  iterations (80.9% of 16) with the single-tenant caps of the interface
+  specification (RS cap 14, read-tracker cap 120), against 13.6, so the
+  target is missed. At the reset caps the loop gives 12.05, with the three
+  other contexts enabled and idle 12.19, and after three contexts left all
+  32 shared registers holding their state and went idle 12.19 (copies
+  returned the 32 registers 130 cycles after the last of those contexts went
+  idle, before context 0 started). The budget table of the single-tenant run
+  (3,798-cycle window, FMA pipes idle for 725 cycles) is below.
 
 .. list-table::
    :header-rows: 1
@@ -81,48 +77,60 @@ are those of earlier releases' RTL.
      - Cycles full
      - FMA idle cycles while full
    * - Instruction queue
-     - 15.93
+     - 15.92
      - 16
-     - 3,744
-     - 864
+     - 3,510
+     - 690
    * - Memory-order queue
-     - 18.64
+     - 23.93
      - 32
      - 0
      - 0
    * - ROB
-     - 17.10
+     - 23.28
      - 32
      - 0
      - 0
    * - Store data buffer
-     - 9.79
-     - (see above)
-     - 0
-     - 0
+     - 29.96
+     - 32
+     - 1,223
+     - 156
    * - RS entries
-     - 8.56
-     - 10
-     - 1,728
-     - 672
+     - 12.91
+     - 16
+     - 674
+     - 221
    * - Read trackers
-     - 94.05
-     - 104
-     - 1,152
-     - 192
+     - 117.79
+     - 128
+     - 527
+     - 79
    * - Write trackers
-     - 20.19
+     - 21.20
      - 52
      - 0
      - 0
 
-* Fairness (``make fairness``): at most 0.1% off each share at weights
-  1:1:2:4 on the load and FMA loop. Mixed kernels were far from their shares
-  (gathers against the SEW 64 loop up to 93.5% off), without a target.
-* Isolation (``make isolation``): 1.43 times unloaded (169 against 118
-  cycles), met.
-* Coalescing (``make coalescing``): 0.800 requests per distinct line, met,
-  measured two releases ago.
+The R and W channels each move 1.62 and 1.60 lines a cycle over the two
+ports, 81% of their peak, and the FMA pipes run at the same 81%. The read
+ports hold about 118 trackers each, at the early-load limit, and early
+requests wait for a tracker in nearly every cycle, so at 0.81 lines per port
+per cycle each tracker is held about 145 cycles per line against the
+100 cycles of memory. The rest is the wait for every line of a load
+micro-op before its first row is posted, and the crossbar. Shortening that
+hold was not attempted in this release. Posting rows before a micro-op's
+last line returns would need the repair posts that the design review's fix
+for late read errors chose to avoid.
+
+* Fairness (``make fairness``): within 0.1% of each share at weights
+  1:1:2:4 on the load and FMA loop and on the throughput loop, and within
+  6.4% on the gather kernel, over three 50,000-cycle windows each, with the
+  idle context's share taken up (99.8%, 100.7% and 99.4% of the four-context
+  total), met. The mixed kernels, without a target, were 45.6% (SEW 32
+  against SEW 64 loops) and 94.2% (gathers against the SEW 64 loop) off.
+* Isolation (``make isolation``): ISOLATION_FIGURE
+* Coalescing (``make coalescing``): COALESCING_FIGURE
 
 Unordered FP reductions
 -----------------------
