@@ -20,6 +20,7 @@ package sph_tests_drain_copy_pkg;
     virtual sph_tb_if vif;
     longint unsigned ar_cycles[longint unsigned][$];
     longint unsigned aw_first[longint unsigned];
+    longint unsigned aw_cycles[longint unsigned][$];
     longint unsigned b_last[longint unsigned];
     longint unsigned aw_addr[NumPorts][int unsigned];
     int aw_beats[NumPorts][int unsigned];
@@ -43,9 +44,11 @@ package sph_tests_drain_copy_pkg;
             int beats = int'(vif.vpu_mem_aw[p].len) + 1;
             aw_addr[p][vif.vpu_mem_aw[p].id]  = addr;
             aw_beats[p][vif.vpu_mem_aw[p].id] = beats;
-            for (int beat = 0; beat < beats; beat++)
-            if (!aw_first.exists(addr + beat * LineBytes))
-              aw_first[addr+beat*LineBytes] = sph_tb_log::cycle;
+            for (int beat = 0; beat < beats; beat++) begin
+              if (!aw_first.exists(addr + beat * LineBytes))
+                aw_first[addr+beat*LineBytes] = sph_tb_log::cycle;
+              aw_cycles[addr+beat*LineBytes].push_back(sph_tb_log::cycle);
+            end
           end
           if (vif.mem_vpu_b_valid[p] && vif.vpu_mem_b_ready[p]) begin
             int unsigned id = vif.mem_vpu_b[p].id;
@@ -59,6 +62,13 @@ package sph_tests_drain_copy_pkg;
 
     function bit written_by(longint unsigned line, longint unsigned cycle);
       return aw_first.exists(line) && aw_first[line] < cycle;
+    endfunction
+
+    // First AW of the line in cycle from or later, 0 if none
+    function longint unsigned first_aw_since(longint unsigned line, longint unsigned from);
+      if (aw_cycles.exists(line))
+        foreach (aw_cycles[line][i]) if (aw_cycles[line][i] >= from) return aw_cycles[line][i];
+      return 0;
     endfunction
   endclass
 
@@ -253,24 +263,65 @@ package sph_tests_drain_copy_pkg;
   class sph_test_flush_during_scatter extends sph_drain_test;
     localparam longint unsigned TableBytes = 64'h1_0000;
     localparam int FenceLimit = 20000;
+    localparam int Retries = 12;
+    localparam int DelayMax = 1200;
     int gaps[$] = '{0, 1, 2, 3, 4, 6, 8, 12, 16, 24};
     longint unsigned store_lines[$][$];
+    int scatter_index[$];
     int trap_index[$];
     int fence_index[$];
+    int round_gap[$];
+    int round_written[int];
 
     function new(string name, virtual sph_tb_if vif);
       super.new(name, vif);
     endfunction
 
+    // Scatter at LMUL 8 and VLMAX over the table, then independent adds
+    function void add_scatter(int gap);
+      longint unsigned table_addr = ctx_base(0) + TableArea;
+      longint unsigned offsets[$];
+      longint unsigned lines_of_round[$];
+      bit seen[longint unsigned];
+
+      // Indices spread over the table, a few on the same line
+      random_offsets(vlmax(64, 8), 8, TableBytes / 8, 3, 10, offsets);
+      foreach (offsets[i]) begin
+        longint unsigned line = line_of(table_addr + offsets[i]);
+        if (seen.exists(line)) continue;
+        seen[line] = 1;
+        lines_of_round.push_back(line);
+      end
+      store_lines.push_back(lines_of_round);
+      round_gap.push_back(gap);
+      add_index_load(0, IndexReg, 64, offsets);
+      add_data_load(0, StoreReg, 8, vlmax(64, 8), take_out(0, group_bytes(8)));
+      scatter_index.push_back(cores[0].prog.size());
+      add(0, rvv::vsuxei(64, StoreReg, 11, IndexReg), table_addr);
+
+      // Independent work that lets the drain start before the trap
+      add(0, rvv::vsetvli(5, 10, 64, 1), vlmax(64, 1));
+      for (int i = 0; i < gap; i++) add(0, rvv::vadd_vi(1 + i % 7, 1 + i % 7, 1));
+    endfunction
+
+    // Load that crosses the window bound at element fault, unit-stride or strided, then a fence
+    function void add_trap_load(int fault, bit strided);
+      longint unsigned addr = ctx_base(0) + WinSize - 8 * longint'(fault);
+      trap_index.push_back(cores[0].prog.size());
+      if (strided) add(0, rvv::vlse(64, DataReg, 11, 12), addr, 8);
+      else add(0, rvv::vle(64, DataReg, 11), addr);
+      fence_index.push_back(cores[0].prog.size());
+      add(0, rvv::fence());
+    endfunction
+
     virtual function void build();
       longint unsigned base = ctx_base(0);
-      longint unsigned table_addr = base + TableArea;
       watchdog.limit = 400000;
       set_latency(40, 80, 40, 80, 0);
       use_ctx(0, base, base + WinSize);
       cores[0].gap_pct = 0;
       cores[0].cmpl_ready_pct = 100;
-      preload_bytes(table_addr, TableBytes);
+      preload_bytes(base + TableArea, TableBytes);
 
       // Other contexts keep the sorter intake busy with dense strided loads
       for (int c = 1; c < NumCtx; c++) begin
@@ -282,55 +333,45 @@ package sph_tests_drain_copy_pkg;
       end
 
       foreach (gaps[r]) begin
-        longint unsigned offsets[$];
-        longint unsigned lines_of_round[$];
-        bit seen[longint unsigned];
-        int fault = $urandom_range(int'(vlmax(64, 1)) - 1, 0);
-
-        // Indices spread over the table, a few on the same line
-        random_offsets(vlmax(64, 8), 8, TableBytes / 8, 3, 10, offsets);
-        foreach (offsets[i]) begin
-          longint unsigned line = line_of(table_addr + offsets[i]);
-          if (seen.exists(line)) continue;
-          seen[line] = 1;
-          lines_of_round.push_back(line);
-        end
-        store_lines.push_back(lines_of_round);
-        add_index_load(0, IndexReg, 64, offsets);
-        add_data_load(0, StoreReg, 8, vlmax(64, 8), take_out(0, group_bytes(8)));
-        add(0, rvv::vsuxei(64, StoreReg, 11, IndexReg), table_addr);
-
-        // Independent work that lets the drain start before the trap
-        add(0, rvv::vsetvli(5, 10, 64, 1), vlmax(64, 1));
-        for (int i = 0; i < gaps[r]; i++) add(0, rvv::vadd_vi(1 + i % 7, 1 + i % 7, 1));
-
-        // Load that crosses the window bound at a random element, unit-stride or strided
-        trap_index.push_back(cores[0].prog.size());
-        if (r % 2 == 0) add(0, rvv::vle(64, DataReg, 11), base + WinSize - 8 * longint'(fault));
-        else add(0, rvv::vlse(64, DataReg, 11, 12), base + WinSize - 8 * longint'(fault), 8);
-        fence_index.push_back(cores[0].prog.size());
-        add(0, rvv::fence());
+        add_scatter(gaps[r]);
+        add_trap_load($urandom_range(int'(vlmax(64, 1)) - 1, 0), r % 2 == 1);
       end
     endfunction
 
-    // Count the store's lines written before the trap, and check the fence against the last B
-    function bit check_round(int r);
+    // Count the lines that this round's scatter wrote before the trap, and check the fence
+    // against the last B. Lines repeat across rounds, so only AWs after the scatter was
+    // accepted count.
+    function int check_round(int r);
+      longint unsigned start = cores[0].accept_cycle[scatter_index[r]];
       longint unsigned trap_cycle = cores[0].resp_cycle[trap_index[r]];
       longint unsigned fence_cycle = cores[0].resp_cycle[fence_index[r]];
       longint unsigned last_b = 0;
+      longint unsigned first_aw = 0;
+      longint unsigned last_aw = 0;
       int written = 0;
       foreach (store_lines[r][i]) begin
         longint unsigned line = store_lines[r][i];
-        if (lines.written_by(line, trap_cycle)) written++;
+        longint unsigned aw = lines.first_aw_since(line, start);
+        if (aw != 0 && aw < trap_cycle) written++;
+        if (aw != 0 && (first_aw == 0 || aw < first_aw)) first_aw = aw;
+        if (aw > last_aw) last_aw = aw;
         if (lines.b_last.exists(line) && lines.b_last[line] > last_b) last_b = lines.b_last[line];
       end
       sph_tb_log::info($sformatf(
                        "round %0d, %0d instructions between: %0d of %0d lines written at the trap, fence %0d cycles after it",
                        r,
-                       gaps[r],
+                       round_gap[r],
                        written,
                        store_lines[r].size(),
                        fence_cycle - trap_cycle
+                       ));
+      sph_tb_log::info($sformatf(
+                       "round %0d: scatter accepted in cycle %0d, lines written from cycle %0d to %0d, trap in cycle %0d",
+                       r,
+                       start,
+                       first_aw,
+                       last_aw,
+                       trap_cycle
                        ));
       if (fence_cycle <= last_b)
         sph_tb_log::fail($sformatf(
@@ -339,12 +380,34 @@ package sph_tests_drain_copy_pkg;
                          fence_cycle,
                          last_b
                          ));
+      return written;
+    endfunction
+
+    function bit mid_drain(int r, int written);
       return written > 0 && written < store_lines[r].size();
     endfunction
 
+    // Check every round whose fence has answered
+    task follow_rounds(ref bit checked[int], ref int met);
+      foreach (trap_index[r]) begin
+        if (checked.exists(r) || !cores[0].resp_cycle.exists(trap_index[r])) continue;
+        if (!cores[0].resp_cycle.exists(fence_index[r])) begin
+          if (sph_tb_log::cycle - cores[0].resp_cycle[trap_index[r]] > FenceLimit)
+            sph_tb_log::fail(
+                $sformatf("round %0d: no fence response %0d cycles after the trap", r, FenceLimit));
+          continue;
+        end
+        checked[r] = 1;
+        round_written[r] = check_round(r);
+        if (mid_drain(r, round_written[r])) met++;
+      end
+    endtask
+
     virtual task body();
       int met = 0;
-      bit checked [int];
+      bit checked[int];
+      int delay_lo = 0;
+      int delay_hi = DelayMax;
       start_monitor();
       slow_intake();
       cores[0].go = 1;
@@ -352,22 +415,39 @@ package sph_tests_drain_copy_pkg;
       // Follow each round's trap and fence
       while (!cores[0].done() || checked.size() < trap_index.size()) begin
         @(posedge vif.clk);
-        foreach (trap_index[r]) begin
-          if (checked.exists(r) || !cores[0].resp_cycle.exists(trap_index[r])) continue;
-          if (!cores[0].resp_cycle.exists(fence_index[r])) begin
-            if (sph_tb_log::cycle - cores[0].resp_cycle[trap_index[r]] > FenceLimit)
-              sph_tb_log::fail(
-                  $sformatf("round %0d: no fence response %0d cycles after the trap", r, FenceLimit
-                  ));
-            continue;
-          end
-          checked[r] = 1;
-          if (check_round(r)) met++;
+        follow_rounds(checked, met);
+      end
+      sph_tb_log::info($sformatf("%0d of %0d traps met the scatter mid-drain", met, gaps.size()));
+
+      // Without a hit, offer a load that faults at element 0 a chosen number of cycles after
+      // the scatter, because only such a load can trap before the scatter has finished. The
+      // delay is halved toward the drain: up after a trap before the first AW, down after one
+      // behind the last.
+      for (int retry = 0; retry < Retries && met == 0; retry++) begin
+        int r = trap_index.size();
+        int delay = (delay_lo + delay_hi) / 2;
+        int written;
+        add_scatter(0);
+        while (!cores[0].accept_cycle.exists(scatter_index[r])) @(posedge vif.clk);
+        wait_cycles(delay);
+        sph_tb_log::info(
+            $sformatf(
+            "retry %0d: faulting vlse64 offered %0d cycles after the scatter", retry, delay));
+        add_trap_load(0, 1'b1);
+        while (!cores[0].done()) begin
+          @(posedge vif.clk);
+          follow_rounds(checked, met);
         end
+        follow_rounds(checked, met);
+        if (!checked.exists(r)) sph_tb_log::fail($sformatf("round %0d was not checked", r));
+        written = round_written[r];
+        if (written == 0) delay_lo = delay;
+        else if (written == store_lines[r].size()) delay_hi = delay;
       end
       feed_loads = 0;
       wait_cores();
-      sph_tb_log::info($sformatf("%0d of %0d traps met the scatter mid-drain", met, gaps.size()));
+      sph_tb_log::info($sformatf(
+                       "%0d of %0d traps met the scatter mid-drain", met, trap_index.size()));
       if (met == 0)
         sph_tb_log::fail("no trap met the scatter while it drained, nothing was tested");
     endtask
