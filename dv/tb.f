@@ -24,3 +24,4 @@ dv/tb/sph_tb.sv
 dv/tests/sph_iso_probe.sv
 dv/tests/sph_chain_probe.sv
 dv/tests/sph_fsum_probe.sv
+dv/tests/sph_elemops_probe.sv

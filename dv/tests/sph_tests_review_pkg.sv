@@ -17,6 +17,11 @@ package sph_tests_review_pkg;
   localparam bit [11:0] RegElemOpsLo = 12'h30;
   localparam bit [11:0] RegStatus = 12'h4C;
 
+  // Preset of the low half of a context's element-operation counter, applied by
+  // sph_elemops_preset for one cycle
+  bit elemops_preset_valid[NumCtx];
+  bit [31:0] elemops_preset_low[NumCtx];
+
   // Shared helpers
   class sph_review_test extends sph_mem_fault_test;
 
@@ -483,6 +488,115 @@ package sph_tests_review_pkg;
       if (mismatches != 0)
         sph_tb_log::fail($sformatf(
                          "%0d of 8 merge sets miscounted, first: %s", mismatches, first_mismatch));
+    endtask
+  endclass
+
+  // ELEMOPS crossing 2^32, read as a pair and with a write to ELEMOPS_LO between
+  class sph_test_elemops_carry extends sph_review_test;
+    localparam int Rounds = 6;
+    int failures = 0;
+    string first_failure = "";
+
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    virtual function void build();
+      longint unsigned base = ctx_base(0);
+      use_ctx(0, base, base + WinSize);
+      add_register_init(0);
+    endfunction
+
+    function void mismatch(string what);
+      sph_tb_log::info({"mismatch: ", what});
+      if (failures == 0) first_failure = what;
+      failures++;
+    endfunction
+
+    // Load the low half in a quiet cycle, keeping the high half
+    task preset_low(bit [31:0] value);
+      @(posedge vif.clk);
+      elemops_preset_low[0]   = value;
+      elemops_preset_valid[0] = 1;
+      @(posedge vif.clk);
+      @(posedge vif.clk);
+      elemops_preset_valid[0] = 0;
+      @(posedge vif.clk);
+    endtask
+
+    virtual task body();
+      cores[0].go = 1;
+      wait_program(0, 50000);
+      for (int round = 0; round < Rounds; round++) begin
+        int lmul = 1 << $urandom_range(3, 0);
+        longint unsigned vl = longint'($urandom_range(int'(vlmax(64, lmul)), 1));
+        int count = $urandom_range(6, 2);
+        bit [31:0] below = 32'($urandom_range(int'(vl) * count - 1, 1));
+        bit [31:0] start_low = 32'hFFFF_FFFF - below + 1;
+        longint unsigned earlier;
+        longint unsigned start;
+        longint unsigned expected;
+        longint unsigned value;
+        bit [31:0] high;
+        bit [31:0] junk = $urandom();
+
+        // Set vl first, so that only the adds count from the preset on
+        add(0, rvv::vsetvli(5, 10, 64, lmul), vl);
+        wait_program(0, 5000);
+        wait_cycles(4);
+        apb.read64(ctx_reg(0, RegElemOpsLo), earlier);
+
+        // Counter at 2^32 minus less than the adds' elements, then read as a pair
+        preset_low(start_low);
+        start = {earlier[63:32], start_low};
+        apb.read64(ctx_reg(0, RegElemOpsLo), value);
+        if (value != start)
+          mismatch($sformatf(
+                   "round %0d: ELEMOPS reads 0x%016h after the preset, expected 0x%016h",
+                   round,
+                   value,
+                   start
+                   ));
+
+        // Cross into the next high value, each add counting vl elements
+        for (int i = 0; i < count; i++) add(0, rvv::vadd_vv(24, 8, 16));
+        wait_program(0, 20000);
+        wait_cycles(4);
+        expected = start + longint'(count) * vl;
+        sph_tb_log::info($sformatf(
+                         "round %0d: %0d vadd.vv at LMUL %0d vl %0d from 0x%016h, expected 0x%016h",
+                         round,
+                         count,
+                         lmul,
+                         vl,
+                         start,
+                         expected
+                         ));
+
+        // A write to the read-only ELEMOPS_LO is ignored and latches nothing
+        apb.write(ctx_reg(0, RegElemOpsLo), junk);
+        apb.read(ctx_reg(0, RegElemOpsLo + 12'h4), high);
+        if (high != start[63:32])
+          mismatch($sformatf(
+                   "round %0d: ELEMOPS_HI reads 0x%08h after a write to ELEMOPS_LO, expected 0x%08h from the last read",
+                   round,
+                   high,
+                   start[63:32]
+                   ));
+
+        // The pair read as one value
+        apb.read64(ctx_reg(0, RegElemOpsLo), value);
+        if (value != expected)
+          mismatch($sformatf(
+                   "round %0d: ELEMOPS reads 0x%016h, expected 0x%016h", round, value, expected));
+      end
+      add_dump(0, ctx_base(0) + WinSize - dump_bytes());
+      wait_cores();
+    endtask
+
+    virtual task final_checks();
+      if (failures != 0)
+        sph_tb_log::fail($sformatf("%0d ELEMOPS reads differ, first: %s", failures, first_failure));
     endtask
   endclass
 
@@ -1131,6 +1245,7 @@ package sph_tests_review_pkg;
     sph_test_fred_random fred_random;
     sph_test_fred_two_ctx fred_two_ctx;
     sph_test_merge_elemops merge_elemops;
+    sph_test_elemops_carry elemops_carry;
     sph_test_whole_store_bytes whole_store_bytes;
     sph_test_ctx_disable ctx_disable;
     sph_test_window_staged window_staged;
@@ -1151,6 +1266,10 @@ package sph_tests_review_pkg;
       "merge_elemops": begin
         merge_elemops = new(name, vif);
         return merge_elemops;
+      end
+      "elemops_carry": begin
+        elemops_carry = new(name, vif);
+        return elemops_carry;
       end
       "whole_store_bytes": begin
         whole_store_bytes = new(name, vif);
