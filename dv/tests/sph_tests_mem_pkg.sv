@@ -803,6 +803,64 @@ package sph_tests_mem_pkg;
     endfunction
   endclass
 
+  // Indexed loads and stores that enter the station while their index rows are being written
+  class sph_test_index_rows_racing extends sph_mem_test;
+    localparam int Rounds = 24;
+    localparam longint unsigned TableBytes = 64'h1_0000;
+    localparam longint unsigned StoreTable = 64'h6_0000;
+    localparam int SlotReg = 8;
+
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+      arith_extended_legal = 1;
+    endfunction
+
+    virtual function void build();
+      longint unsigned base = ctx_base(0);
+      longint unsigned load_table = base + TableArea;
+      longint unsigned store_table = base + StoreTable;
+      longint unsigned count = vlmax(64, 8);
+      use_ctx(0, base, base + WinSize);
+      set_latency($urandom_range(80, 40), $urandom_range(200, 100));
+      cores[0].gap_pct = $urandom_range(30, 0);
+      preload_bytes(load_table, TableBytes);
+      add_register_init(0);
+
+      for (int round = 0; round < Rounds; round++) begin
+        bit store = $urandom_range(1, 0);
+        longint unsigned vl = random_vl(64, 8);
+        int spacing = $urandom_range(3, 0);
+        longint unsigned slots = index_next[0];
+        index_next[0] += group_bytes(8);
+        for (longint unsigned i = 0; i < count; i++)
+        preload_elem(slots + i * 8, 64, $urandom_range(int'(TableBytes / 8) - 1, 0));
+        sph_tb_log::info($sformatf(
+                         "round %0d: %s vl %0d, %0d instructions between the index step and it",
+                         round,
+                         store ? "vsuxei64" : "vluxei64",
+                         vl,
+                         spacing
+                         ));
+
+        // Element numbers arrive from memory and are scaled to byte offsets row by row
+        add(0, rvv::vsetvli(5, 10, 64, 8), vl);
+        add(0, rvv::vle(64, SlotReg, 11), slots);
+        add(0, rvv::vsll_vi(IndexReg, SlotReg, 3));
+        for (int i = 0; i < spacing; i++) add(0, rvv::vadd_vi(0, 0, 1 + i));
+
+        // Indexed access right behind, with the gathered group stored whole
+        if (store) begin
+          add(0, rvv::vsuxei(64, StoreReg, 11, IndexReg), store_table);
+          add(0, rvv::vadd_vi(StoreReg, StoreReg, 3));
+        end else begin
+          add(0, rvv::vluxei(64, StoreReg, 11, IndexReg), load_table);
+          add(0, rvv::vse(64, StoreReg, 12), take_out(0, group_bytes(8)));
+        end
+      end
+      add_dump(0, base + WinSize - dump_bytes());
+    endfunction
+  endclass
+
   // Indexed stores at every slot span while another context holds the shared store slots
   class sph_test_scatter_slots extends sph_mem_test;
     function new(string name, virtual sph_tb_if vif);
@@ -2105,6 +2163,7 @@ package sph_tests_mem_pkg;
 
   function automatic sph_tb_test sph_tests_create(string name, virtual sph_tb_if vif);
     sph_test_indexed_forms indexed_forms;
+    sph_test_index_rows_racing index_rows_racing;
     sph_test_strided_store strided_store;
     sph_test_masked_mem masked_mem;
     sph_test_whole_mask whole_mask;
@@ -2233,6 +2292,10 @@ package sph_tests_mem_pkg;
       "mem_vlm_offsets": begin
         vlm_offsets = new(name, vif);
         return vlm_offsets;
+      end
+      "index_rows_racing": begin
+        index_rows_racing = new(name, vif);
+        return index_rows_racing;
       end
       default: return null;
     endcase
