@@ -1572,6 +1572,141 @@ package sph_tests_iso_pkg;
     endtask
   endclass
 
+  // An illegal instruction becomes the oldest while a younger register gather reads its rows
+  class sph_test_iso_trap_beside_gather extends sph_test_iso_base;
+    localparam longint unsigned HeldArea = 64'h3_0000;
+    localparam longint unsigned BurstCredit = 32;
+    localparam longint unsigned LaneLatency = 10;
+    localparam int HoldCycles = 120;
+    int rounds = 6;
+    int load_indices[$];
+    int trap_indices[$];
+    longint unsigned held_lines[$];
+    longint unsigned shadow_accepts[$];
+
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+      xlu_extended_legal = 1;
+    endfunction
+
+    virtual function void build();
+      longint unsigned base = ctx_base(0);
+      watchdog.limit = 400000;
+      fixed_memory(60);
+      use_ctx(0, base, base + WinSize);
+      eager_core(0);
+
+      // Gather source and in-range indices at LMUL 8
+      preload_fp(base + SrcOffset, 64, vlmax(64, 8));
+      for (longint unsigned i = 0; i < vlmax(64, 8); i++)
+      preload_elem(base + IdxOffset + i * 8, 64, longint'($urandom_range(int'(vlmax(64, 8)) - 1, 0
+                   )));
+      preload_fp(base + HeldArea, 64, longint'(rounds) * vlmax(64, 8));
+      add(0, rvv::vsetvli(5, 10, 64, 8), vlmax(64, 8));
+      add(0, rvv::vle(64, 8, 11), base + SrcOffset);
+      add(0, rvv::vle(64, 16, 11), base + IdxOffset);
+
+      // A load with one held line keeps the illegal instruction from the head while the
+      // gather starts, all at LMUL 8 so that no vsetvli stands between them. The core offers
+      // the gather in the trap's shadow.
+      cores[0].min_shadow = 1;
+      cores[0].max_shadow = 1;
+      for (int r = 0; r < rounds; r++) begin
+        longint unsigned group = base + HeldArea + longint'(r) * group_bytes(8);
+        longint unsigned line = group + group_bytes(8) / 2;
+        held_lines.push_back(line);
+        ports[int'((line/InterleaveBytes)%NumPorts)].hold_line(line, 0);
+        load_indices.push_back(cores[0].prog.size());
+        add(0, rvv::vle(64, 0, 11), group);
+        trap_indices.push_back(cores[0].prog.size());
+        add(0, rvv::vwaddu_vv(0, 8, 16));
+        add(0, rvv::vrgather_vv(24, 8, 16));
+      end
+      add_dump(0, base + WinSize - dump_bytes());
+    endfunction
+
+    virtual task on_trap(int ctx, int index, sph_ref_result_t res, inout int resume);
+      if (ctx != 0 || res.cause != CauseIllegal)
+        sph_tb_log::fail(
+            $sformatf("context %0d: unexpected trap of #%0d with cause %0d", ctx, index, res.cause
+            ));
+      resume = index + 1;
+    endtask
+
+    // Answer each held load a fixed time after its request
+    task release_held();
+      foreach (held_lines[i]) begin
+        int port = int'((held_lines[i] / InterleaveBytes) % NumPorts);
+        while (ports[port].held_count(held_lines[i], 0) == 0) @(posedge vif.clk);
+        wait_cycles(HoldCycles);
+        ports[port].release_line(held_lines[i], 0);
+        sph_tb_log::info($sformatf("held load %0d released", i));
+      end
+    endtask
+
+    // Bound of the interface guide for a micro-op without memory access inside the minimums
+    function longint unsigned stated_bound();
+      longint unsigned rename_wait = NumCtx - 1;
+      longint unsigned select_wait = 4 * NumCtx;
+      for (int c = 1; c < NumCtx; c++) begin
+        longint unsigned held = BurstCredit > 4 * weight[c] ? BurstCredit : 4 * weight[c];
+        rename_wait += held + 4 * weight[c];
+        select_wait += held + 4 * weight[c];
+      end
+      return rename_wait + 1 + select_wait + LaneLatency + 2;
+    endfunction
+
+    // Note when the core hands over an instruction in a trap's shadow, which is the gather
+    task watch_shadow();
+      int seen = 0;
+      forever begin
+        @(posedge vif.clk);
+        while (seen < cores[0].discarded) begin
+          shadow_accepts.push_back(sph_tb_log::cycle);
+          seen++;
+        end
+      end
+    endtask
+
+    virtual task body();
+      fork
+        release_held();
+        watch_shadow();
+      join_none
+      start_cores();
+      wait_cores();
+    endtask
+
+    // Each trap must follow the held load's response within the bound, with the gather accepted
+    virtual task final_checks();
+      longint unsigned bound = stated_bound();
+      foreach (trap_indices[r]) begin
+        longint unsigned load_at = cores[0].resp_cycle[load_indices[r]];
+        longint unsigned trap_at = cores[0].resp_cycle[trap_indices[r]];
+        longint unsigned gather_at = r < shadow_accepts.size() ? shadow_accepts[r] : load_at;
+        sph_tb_log::info($sformatf(
+                         "round %0d: gather accepted in cycle %0d, load answered in cycle %0d, trap %0d cycles after it, bound %0d",
+                         r,
+                         gather_at,
+                         load_at,
+                         trap_at - load_at,
+                         bound
+                         ));
+        if (gather_at + HoldCycles / 2 > load_at)
+          sph_tb_log::fail(
+              $sformatf("round %0d: the gather was accepted too late to read beside the trap", r));
+        if (trap_at - load_at > bound)
+          sph_tb_log::fail($sformatf(
+                           "round %0d: the illegal instruction trapped %0d cycles after it became the oldest, bound %0d",
+                           r,
+                           trap_at - load_at,
+                           bound
+                           ));
+      end
+      super.final_checks();
+    endtask
+  endclass
+
   // A flush with early reads on AXI and committed stores still draining
   class sph_test_iso_flush_drain extends sph_test_iso_base;
     longint unsigned area_a;
@@ -2147,6 +2282,7 @@ package sph_tests_iso_pkg;
     sph_test_iso_flush_drain flush_drain;
     sph_test_iso_reset_load reset_load;
     sph_test_iso_flush_xlu_flags flush_xlu_flags;
+    sph_test_iso_trap_beside_gather trap_beside_gather;
     sph_test_iso_window_move window_move;
     sph_test_iso_mem_busy mem_busy;
     case (name)
@@ -2197,6 +2333,10 @@ package sph_tests_iso_pkg;
       "iso_flush_early_reads": begin
         flush_drain = new(name, vif);
         return flush_drain;
+      end
+      "iso_trap_beside_gather": begin
+        trap_beside_gather = new(name, vif);
+        return trap_beside_gather;
       end
       "iso_flush_xlu_flags": begin
         flush_xlu_flags = new(name, vif);
