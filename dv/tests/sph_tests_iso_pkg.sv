@@ -1583,6 +1583,7 @@ package sph_tests_iso_pkg;
     int trap_indices[$];
     longint unsigned held_lines[$];
     longint unsigned shadow_accepts[$];
+    longint unsigned stale_before_flush = 0;
 
     function new(string name, virtual sph_tb_if vif);
       super.new(name, vif);
@@ -1668,10 +1669,23 @@ package sph_tests_iso_pkg;
       end
     endtask
 
+    // Count the unit's stale cycles of context 0 until the first held load answers. No
+    // flush of the context can have come before, so no work of an older epoch exists.
+    task watch_first_round();
+      while (!cores[0].resp_cycle.exists(
+          load_indices[0]
+      )) begin
+        stale_before_flush = xlu_stale_cycles[0];
+        @(posedge vif.clk);
+      end
+    endtask
+
     virtual task body();
+      foreach (xlu_stale_cycles[c]) xlu_stale_cycles[c] = 0;
       fork
         release_held();
         watch_shadow();
+        watch_first_round();
       join_none
       start_cores();
       wait_cores();
@@ -1680,6 +1694,15 @@ package sph_tests_iso_pkg;
     // Each trap must follow the held load's response within the bound, with the gather accepted
     virtual task final_checks();
       longint unsigned bound = stated_bound();
+      sph_tb_log::info($sformatf(
+                       "cross-lane unit stale for context 0 in %0d cycles before its first flush",
+                       stale_before_flush
+                       ));
+      if (stale_before_flush != 0)
+        sph_tb_log::fail($sformatf(
+                         "the cross-lane unit reported context 0 stale in %0d cycles before any flush of it",
+                         stale_before_flush
+                         ));
       foreach (trap_indices[r]) begin
         longint unsigned load_at = cores[0].resp_cycle[load_indices[r]];
         longint unsigned trap_at = cores[0].resp_cycle[trap_indices[r]];
