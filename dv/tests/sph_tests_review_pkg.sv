@@ -17,8 +17,8 @@ package sph_tests_review_pkg;
   localparam bit [11:0] RegElemOpsLo = 12'h30;
   localparam bit [11:0] RegStatus = 12'h4C;
 
-  // Preset of the low half of a context's element-operation counter, applied by
-  // sph_elemops_preset for one cycle
+  // Preset of the low half of a context's element-operation counter, forced by
+  // sph_elemops_preset while valid is set
   bit elemops_preset_valid[NumCtx];
   bit [31:0] elemops_preset_low[NumCtx];
 
