@@ -266,6 +266,13 @@ the scatter tests also watch every write burst on the AXI write channel.
    * - ``mem_index_rows``
      - Index rows written by an arithmetic step just before the gather
        that reads them
+   * - ``index_rows_racing``
+     - 24 rounds on context 0 at LMUL 8 and a random vl. A ``vle64.v`` loads
+       element numbers, a ``vsll.vi`` scales them to byte offsets row by row
+       as the load data returns, and after 0 to 3 ``vadd.vi`` a
+       ``vluxei64.v`` or ``vsuxei64.v`` takes them as its index. The indexed
+       micro-ops thus enter the RS bank while their index register is still
+       being written. Seeds 1 and 2
    * - ``mem_scatter_slots``
      - Indexed stores at every store data slot span while another context
        holds the shared slots
@@ -325,6 +332,12 @@ lines. The small build gives 7 and 12 cycles after, and 265 before. The
 stored results match the reference model in both cases. The load's address
 is chosen so that its last line starts a 256-byte chunk, which keeps that
 line out of the read burst of the first line.
+
+``index_rows_racing`` passes in the simulator on both builds and in Verilator
+on the small build (seeds 1 and 2 each). Against mutant M40, whose bank marks
+the other rows of the index register ready when a row event meets the
+allocation, the first gather never issues, and the watchdog ends the run on
+the large build in the simulator.
 
 Cross-lane tests
 ----------------
@@ -485,6 +498,16 @@ meeting its own flush).
        and LMUL 1 to 8 with vl below and at VLMAX. ELEMOPS is read over APB
        before and after each set, and its increase must be the body of each
        merge counted once, as the model counts it
+   * - ``elemops_carry``
+     - Six rounds in which the low half of context 0's ELEMOPS is preset, in
+       a quiet cycle, to 2^32 minus less than the element count of 2 to 6
+       ``vadd.vv`` at a random LMUL and vl that follow. ELEMOPS is read as a
+       pair after the preset and after the adds. Between those two pair
+       reads ELEMOPS_LO is written and ELEMOPS_HI read alone, which must
+       return the high half latched by the last read of ELEMOPS_LO, because
+       a write to a read-only register is ignored. The preset forces the
+       counter flop through ``dv/tests/sph_elemops_probe.sv``, because no
+       register write can load or clear the counter. Seeds 1 and 2
    * - ``whole_store_bytes``
      - ``vs1r.v``, ``vs2r.v``, ``vs4r.v`` and ``vs8r.v`` whose window bound
        lies 1, 2 or 3 bytes past a word boundary. Each must trap with vstart
@@ -556,6 +579,12 @@ other seeds run in CI.
 The ``fred_random`` and ``fred_two_ctx`` results above were taken while the
 model added ``vfredusum`` in element order, before the tree order, and have
 not been repeated against the tree-ordered model.
+
+``elemops_carry`` passes in the simulator on both builds and in Verilator on
+the small build (seeds 1 and 2 each). Against mutant M54, which latches the
+high half on a write to ELEMOPS_LO as well, ELEMOPS_HI returns the new high
+half after the crossing in every round (1 instead of 0 in the first), on the
+large build in the simulator.
 
 Unordered FP reduction tests
 ----------------------------
@@ -638,11 +667,18 @@ because a context with an RS minimum of 0 sends no copies.
        element, and then a FENCE. Context 0 has weight 1, and the other
        contexts keep the sorter intake busy at weight 8 with the strided loads
        of ``drain_weighted_intake``, so the scatter's groups trickle through
-       the sorter over many cycles. Each fence must answer within 20,000
-       cycles of the trap and after the last B of the scatter's lines, and
-       memory must match. The test fails unless at least one trap is answered
-       while the scatter has written some but not all of its lines. Seeds 1
-       and 2
+       the sorter over many cycles. A load that faults past element 0 waits
+       for the scatter like any younger load, so its trap comes after the
+       drain. When none of the ten traps lands mid-drain, the test runs up to
+       12 more rounds with a ``vlse64.v`` faulting at element 0, offered a
+       delay after the scatter is accepted. The delay starts at 600 cycles
+       and is halved toward the drain, up after a trap before the scatter's
+       first AW and down after one behind its last. Each fence must answer
+       within 20,000 cycles of the trap and after the last B of the
+       scatter's lines, and memory must match. A line counts as written when
+       the round's own scatter has sent its AW, counted from the scatter's
+       acceptance. The test fails unless at least one trap is answered while
+       the scatter has written some but not all of its lines. Seeds 1 and 2
    * - ``drain_weighted_intake``
      - R3. Context 0 at weight 1 runs four ``vsuxei64.v`` at LMUL 8 while the
        other contexts at weight 8 keep ``vlse64.v`` at LMUL 8 with a stride of
@@ -675,14 +711,23 @@ because a context with an RS minimum of 0 sends no copies.
        keeps the lane groups busy, so a copy would leave its RS entry sooner.
 
 On this release's RTL the small build in Verilator passes
-``store_then_load_line`` (seeds 1 and 2), ``flush_during_scatter`` (seeds 1
-and 2, with one of the ten traps answered mid-drain in each seed),
-``drain_weighted_intake`` and ``copy_disabled_ctx`` (seed 1). In
+``store_then_load_line`` (seeds 1 and 2), ``drain_weighted_intake`` and
+``copy_disabled_ctx`` (seed 1). In
 ``copy_disabled_ctx`` the disabled context kept all 23 of its shared
 registers. ``copy_under_busy_rename`` fails and is listed as a known issue,
 because context 0 returned none of its 23 shared registers in 1,000 cycles
 against the bound of 250, while context 1 had 1,004 ``vsetvli`` accepted. The
 large build and the simulator have not run these tests yet.
+
+``flush_during_scatter`` passes in the simulator on both builds and in
+Verilator on the small build (seeds 1 and 2 each). An earlier version counted
+a line as written once any round had written it, so a later round could pass
+without a write of its own before the trap. In the simulator none of the first
+ten traps lands mid-drain in these runs. The retries found the drain after
+two rounds on the small build, with 32 of 111 and 30 of 107 lines written at
+the trap, and after one round on the large build, with 7 of 375 and 26 of 365.
+In Verilator, seed 1 met the drain in round 1 (18 of 112 lines written) and
+seed 2 after two retries.
 
 Lane group testbench
 --------------------
@@ -989,6 +1034,20 @@ every response, register and memory byte.
        model, every flush must land while a sum of context 1 is accepted
        and not yet answered, and the cross-lane unit must raise context 0's
        stale output, which shows that flushed adds were in flight.
+   * - ``iso_trap_beside_gather``
+     - Six rounds on context 0 alone of a ``vle64.v`` at LMUL 8 with one
+       line held on AXI for 120 cycles, an illegal instruction behind it, and
+       a ``vrgather.vv`` at LMUL 8 that the core offers in the trap's shadow,
+       so that the gather reads rows while the illegal instruction waits. The
+       trap must be answered within ``T`` of the progress bound of the
+       interface guide (section Progress within the minimums) after the
+       load's response, which is when the illegal instruction becomes the
+       oldest micro-op. The trap counts as the instruction's commit. The
+       gather must have been accepted at least 60 cycles before that
+       response. Until the first held load answers, context 0 has never
+       been flushed, so the cross-lane unit must not raise
+       ``xlu_ctu_stale[0]``, which the probe in ``dv/tests/sph_iso_probe.sv``
+       counts. Seeds 1 and 2
    * - ``iso_flush_early_reads``
      - A committed vse64 whose write bursts wait for B, early loads held on
        AR, and an illegal instruction that then traps, so the flush meets
@@ -1029,6 +1088,15 @@ round is the only one that comes near the worst case, so the test does not
 yet show that every forced round reaches it. ``iso_flush_xlu_flags`` passes
 with all six flushes beside a sum of context 1, and the cross-lane unit
 holds flushed work in 5 cycles over the six flushes.
+
+``iso_trap_beside_gather`` passes in the simulator on both builds and in
+Verilator on the small build (seeds 1 and 2 each). Every trap is answered 1
+cycle after the held load's response, against ``T`` of 94 cycles on the small
+build and 248 on the large one, and the cross-lane unit raises no stale cycle
+before the first flush. Mutant M42, which reports the unit's live reads of the
+current epoch as stale, stays far inside the bound (its traps came 4 to 7
+cycles after the load's response on the large build), and the test kills it
+because the unit reported context 0 stale in 40 cycles before any flush.
 
 Planned tests
 -------------
@@ -1334,6 +1402,14 @@ previous release, hit 94.4% of lines, 89.5% of branches and 32 of 47 cover
 points. The branch and cover-point goals, and the line goal on the small
 build, are listed as known issues, so CI reports them and does not fail on
 them.
+
+The cover point ``c_mem_whole_load`` cannot be hit as it is written. It asks
+for a load descriptor of mode ``MemWhole``, but a whole-register load reaches
+the LSQ as a unit-stride descriptor (``MemUnit``), as the memory ordering
+guide states, and only ``vs<n>r.v`` sends ``MemWhole``. In a run of
+``whole_reg_loads`` in the simulator on the small build, with a probe on the
+descriptor port, all five whole-register loads were sent as ``MemUnit``. The
+cover point's condition must change, and it is listed as a known issue.
 
 Invariants
 ----------
