@@ -820,6 +820,7 @@ package sph_tests_mem_pkg;
       longint unsigned load_table = base + TableArea;
       longint unsigned store_table = base + StoreTable;
       longint unsigned count = vlmax(64, 8);
+      watchdog.limit = 80000;
       use_ctx(0, base, base + WinSize);
       set_latency($urandom_range(80, 40), $urandom_range(200, 100));
       cores[0].gap_pct = $urandom_range(30, 0);
