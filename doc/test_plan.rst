@@ -1410,13 +1410,11 @@ points. The branch and cover-point goals, and the line goal on the small
 build, are listed as known issues, so CI reports them and does not fail on
 them.
 
-The cover point ``c_mem_whole_load`` cannot be hit as it is written. It asks
-for a load descriptor of mode ``MemWhole``, but a whole-register load reaches
-the LSQ as a unit-stride descriptor (``MemUnit``), as the memory ordering
-guide states, and only ``vs<n>r.v`` sends ``MemWhole``. In a run of
-``whole_reg_loads`` in the simulator on the small build, with a probe on the
-descriptor port, all five whole-register loads were sent as ``MemUnit``. The
-cover point's condition must change, and it is listed as a known issue.
+A whole-register load reaches the LSQ as a unit-stride descriptor
+(``MemUnit``), as the memory ordering guide states, and only ``vs<n>r.v``
+sends ``MemWhole``. The cover point ``c_mem_whole_load`` is therefore taken
+from the issue channel, as an accepted ``vl<n>re<eew>.v``, and
+``whole_reg_loads`` hits it.
 
 Invariants
 ----------

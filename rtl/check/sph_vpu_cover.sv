@@ -6,13 +6,14 @@ module sph_vpu_cover
     input logic clk_i,
     input logic rst_ni,
 
-    input logic       [NumCtx-1:0] core_vpu_issue_valid_i,
-    input logic       [NumCtx-1:0] vpu_core_issue_ready_o,
-    input logic       [NumCtx-1:0] vpu_core_cmpl_valid_o,
-    input core_cmpl_t [NumCtx-1:0] vpu_core_cmpl_o,
-    input logic       [NumCtx-1:0] core_vpu_cmpl_ready_i,
-    input apb_req_t                apb_vpu_req_i,
-    input apb_rsp_t                vpu_apb_rsp_o,
+    input logic        [NumCtx-1:0] core_vpu_issue_valid_i,
+    input core_issue_t [NumCtx-1:0] core_vpu_issue_i,
+    input logic        [NumCtx-1:0] vpu_core_issue_ready_o,
+    input logic        [NumCtx-1:0] vpu_core_cmpl_valid_o,
+    input core_cmpl_t  [NumCtx-1:0] vpu_core_cmpl_o,
+    input logic        [NumCtx-1:0] core_vpu_cmpl_ready_i,
+    input apb_req_t                 apb_vpu_req_i,
+    input apb_rsp_t                 vpu_apb_rsp_o,
 
     input logic   [NumPorts-1:0] vpu_mem_ar_valid_o,
     input logic   [NumPorts-1:0] mem_vpu_ar_ready_i,
@@ -281,8 +282,22 @@ module sph_vpu_cover
   c_mem_unordered_store :
   cover property (disable iff (!rst_ni) form_store[MemIdxUnord]);
 
+  // Whole-register loads travel as unit-stride descriptors, so take them from the issue channel
+  logic whole_load_taken;
+
+  always_comb begin
+    whole_load_taken = 1'b0;
+    for (int c = 0; c < NumCtx; c++) begin
+      if (core_vpu_issue_valid_i[c] && vpu_core_issue_ready_o[c]
+          && (core_vpu_issue_i[c].insn[6:0] == 7'b0000111)
+          && (core_vpu_issue_i[c].insn[27:26] == 2'b00)
+          && (core_vpu_issue_i[c].insn[24:20] == 5'b01000))
+        whole_load_taken = 1'b1;
+    end
+  end
+
   c_mem_whole_load :
-  cover property (disable iff (!rst_ni) form_load[MemWhole]);
+  cover property (disable iff (!rst_ni) whole_load_taken);
 
   c_mem_whole_store :
   cover property (disable iff (!rst_ni) form_store[MemWhole]);
@@ -326,6 +341,7 @@ bind sph_vpu sph_vpu_cover u_vpu_cover (
     .clk_i                 (clk_i),
     .rst_ni                (rst_ni),
     .core_vpu_issue_valid_i(core_vpu_issue_valid_i),
+    .core_vpu_issue_i      (core_vpu_issue_i),
     .vpu_core_issue_ready_o(vpu_core_issue_ready_o),
     .vpu_core_cmpl_valid_o (vpu_core_cmpl_valid_o),
     .vpu_core_cmpl_o       (vpu_core_cmpl_o),
