@@ -267,8 +267,9 @@ the scatter tests also watch every write burst on the AXI write channel.
      - Index rows written by an arithmetic step just before the gather
        that reads them
    * - ``index_rows_racing``
-     - 24 rounds on context 0 at LMUL 8 and a random vl. A ``vle64.v`` loads
-       element numbers, a ``vsll.vi`` scales them to byte offsets row by row
+     - 24 rounds (8 on the large build) on context 0 at LMUL 8 and a random
+       vl. A ``vle64.v`` loads element numbers, a ``vsll.vi`` scales them to
+       byte offsets row by row
        as the load data returns, and after 0 to 3 ``vadd.vi`` a
        ``vluxei64.v`` or ``vsuxei64.v`` takes them as its index. The indexed
        micro-ops thus enter the RS bank while their index register is still

@@ -805,7 +805,8 @@ package sph_tests_mem_pkg;
 
   // Indexed loads and stores that enter the station while their index rows are being written
   class sph_test_index_rows_racing extends sph_mem_test;
-    localparam int Rounds = 24;
+    // Fewer rounds on the large build, whose VLMAX rounds take four times as long to simulate
+    localparam int Rounds = Small ? 24 : 8;
     localparam longint unsigned TableBytes = 64'h1_0000;
     localparam longint unsigned StoreTable = 64'h6_0000;
     localparam int SlotReg = 8;
