@@ -129,8 +129,12 @@ for late read errors chose to avoid.
   idle context's share taken up (99.8%, 100.7% and 99.4% of the four-context
   total), met. The mixed kernels, without a target, were 45.6% (SEW 32
   against SEW 64 loops) and 94.2% (gathers against the SEW 64 loop) off.
-* Isolation (``make isolation``): ISOLATION_FIGURE
-* Coalescing (``make coalescing``): COALESCING_FIGURE
+* Isolation (``make isolation``): the victim's 99th percentile is 1.46
+  times its unloaded latency (168 against 115 cycles) beside three
+  contexts of gathers, met, and 1.35 times beside strided loads, without a
+  target.
+* Coalescing (``make coalescing``): 0.800 requests per distinct line (16,547
+  requests for 20,674 lines in 1,899 groups), met.
 
 Unordered FP reductions
 -----------------------
