@@ -140,6 +140,7 @@ module sph_perf_rs_probe
     int loads;
     int stores;
     int own;
+    int limit;
     arith  = 0;
     loads  = 0;
     stores = 0;
@@ -152,8 +153,8 @@ module sph_perf_rs_probe
     end
 
     // Count context 0 per bank, and every bank's FMA pipe
-    sph_perf_pkg::budget("RS entries", own, int'(cfg_i.rs_min) + int'(cfg_i.rs_cap), !issue_ready_i,
-                         1.0 / NumLg);
+    limit = int'(cfg_i.rs_min) + int'(cfg_i.rs_cap);
+    sph_perf_pkg::budget("RS entries", own, limit, !issue_ready_i, 1.0 / NumLg);
     sph_perf_pkg::fma_pipe(op_valid_i && op_ready_i);
 
     // Sum over the banks, so divide by the bank count
@@ -196,12 +197,12 @@ module sph_perf_rdport_probe
 
   always @(posedge clk_i) begin
     logic held;
+    int   limit;
     held = 1'b0;
     for (int g = 0; g < NumLg; g++) if (wr_i[g].valid && !wr_ready_i[g]) held = 1'b1;
     // Count the early-load limit as full, the last 8 of the minimum being for dispatched loads
-    sph_perf_pkg::budget("read trackers", held_i, int'(cfg_i.rdtrk_min) + int'(cfg_i.rdtrk_cap),
-                         int'(held_i) + 9 > int'(cfg_i.rdtrk_min) + int'(cfg_i.rdtrk_cap),
-                         1.0 / NumPorts);
+    limit = int'(cfg_i.rdtrk_min) + int'(cfg_i.rdtrk_cap);
+    sph_perf_pkg::budget("read trackers", held_i, limit, int'(held_i) + 9 > limit, 1.0 / NumPorts);
     sph_perf_pkg::add("read ports: trackers held", held_i);
     sph_perf_pkg::add("read ports: AR", ar_fire_i);
     sph_perf_pkg::add("read ports: R beats", r_fire_i);
@@ -234,9 +235,9 @@ module sph_perf_wrport_probe
 );
 
   always @(posedge clk_i) begin
-    sph_perf_pkg::budget("write trackers", held_i, int'(cfg_i.wrtrk_min) + int'(cfg_i.wrtrk_cap),
-                         int'(held_i) >= int'(cfg_i.wrtrk_min) + int'(cfg_i.wrtrk_cap),
-                         1.0 / NumPorts);
+    int limit;
+    limit = int'(cfg_i.wrtrk_min) + int'(cfg_i.wrtrk_cap);
+    sph_perf_pkg::budget("write trackers", held_i, limit, int'(held_i) >= limit, 1.0 / NumPorts);
     sph_perf_pkg::add("write ports: trackers held", held_i);
     sph_perf_pkg::add("write ports: AW", aw_fire_i);
     sph_perf_pkg::add("write ports: W beats", w_fire_i);
@@ -263,10 +264,11 @@ module sph_perf_sdb_probe
 
   always @(posedge clk_i) begin
     int held;
-    held = 0;
+    int limit;
+    held  = 0;
+    limit = int'(cfg_i.sdb_min) + int'(cfg_i.sdb_cap);
     for (int s = 0; s < NumSdbSlots; s++) if (valid_i[s] && (ctx_i[s] == '0)) held++;
-    sph_perf_pkg::budget("store data buffer", held, int'(cfg_i.sdb_min) + int'(cfg_i.sdb_cap),
-                         credit_i == '0);
+    sph_perf_pkg::budget("store data buffer", held, limit, credit_i == '0);
   end
 
 endmodule
