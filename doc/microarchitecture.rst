@@ -535,6 +535,17 @@ waits in the read trackers until the micro-ops are dispatched.
 saturated) the context can take now, and rename sends a store only when the
 credit covers it (1 slot, or 2 or 3 for an indexed store).
 
+Rename registers the credit, ``lsq_issue_sdb_shared`` and
+``lsq_issue_sdb_wait`` before it uses them, so it decides on the values of
+the previous cycle. These already count the store that was then in the
+dispatch stage. Rename takes the slots of the store now in its dispatch stage
+off every context's credit, because they can come out of the shared part, and
+treats that store's context as past its minimum. In the cycle after a write
+changes any context's ``enable``, ``sdb_min`` or ``sdb_cap``, every credit
+reads as 0. A store can therefore wait one cycle longer than the LSQ's credit
+alone would require, but rename never sends a store that the LSQ's current
+credit does not cover.
+
 A ``vlm.v`` or ``vsm.v`` descriptor (``MemMask``) counts bytes in ``vl``
 and ``vstart``, so the window is checked per byte and a fault is reported at
 the first faulting byte. A ``vs<n>r.v`` descriptor (``MemWhole``) counts

@@ -43,6 +43,7 @@ module sph_issue_rename
   localparam int SharedIdxW = $clog2(NumSharedRegs);
   localparam int SharedCntW = $clog2(NumSharedRegs + 1);
   localparam int CopySlotW = 3;
+  localparam int SdbCfgW = 11;
 
   typedef logic [PrivRegsPerCtx-1:0] priv_vec_t;
   typedef logic [NumSharedRegs-1:0] shared_vec_t;
@@ -176,6 +177,66 @@ module sph_issue_rename
     end
   end
 
+  // Register the store data credits
+  // The LSQ works its credits out from the dispatch stage, so they are taken from flops here to
+  // keep that path out of the arbitration. A credit one cycle old already counts the store that
+  // was in the stage then, and the store in the stage now is taken off every context's credit,
+  // because its slots can come out of the shared part. Any change to the store data settings
+  // zeroes the credits for the one cycle in which they still follow the old settings. The
+  // context of the staged store counts as past its minimum, which can hold it back one cycle
+  // behind a claim but never lets it take a claimed shared slot.
+  logic stage_lsq_q;
+  uop_t stage_uop_q;
+  logic [NumCtx-1:0][2:0] sdb_credit_q;
+  logic [NumCtx-1:0] sdb_shared_q;
+  logic [NumCtx-1:0] sdb_wait_q;
+  logic [NumCtx-1:0][SdbCfgW-1:0] sdb_cfg_q;
+  logic [NumCtx-1:0][SdbCfgW-1:0] sdb_cfg;
+  logic sdb_cfg_moved;
+  logic stage_store;
+  logic [2:0] stage_slots;
+  logic [NumCtx-1:0][2:0] sdb_credit;
+  logic [NumCtx-1:0] sdb_staged;
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      sdb_cfg[c] = {cfg_all_ctx_i[c].enable, cfg_all_ctx_i[c].sdb_min, cfg_all_ctx_i[c].sdb_cap};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sdb_credit_q <= '0;
+      sdb_shared_q <= '0;
+      sdb_wait_q <= '0;
+      sdb_cfg_q <= '0;
+    end else begin
+      sdb_credit_q <= lsq_issue_sdb_credit_i;
+      sdb_shared_q <= lsq_issue_sdb_shared_i;
+      sdb_wait_q <= lsq_issue_sdb_wait_i;
+      sdb_cfg_q <= sdb_cfg;
+    end
+  end
+
+  // Take the staged store off the credits
+  assign sdb_cfg_moved = (sdb_cfg != sdb_cfg_q);
+  assign stage_store   = stage_lsq_q && (stage_uop_q.op == OpStore);
+
+  always_comb begin
+    stage_slots = '0;
+    if (stage_store) begin
+      stage_slots = 3'd1;
+      if (stage_uop_q.idx_valid) begin
+        stage_slots = (stage_uop_q.idx_rows > 4'(RowsPerReg)) ? 3'd3 : 3'd2;
+      end
+    end
+    for (int c = 0; c < NumCtx; c++) begin
+      sdb_credit[c] = (sdb_credit_q[c] > stage_slots) ? sdb_credit_q[c] - stage_slots : '0;
+      if (sdb_cfg_moved) sdb_credit[c] = '0;
+      sdb_staged[c] = stage_store && (stage_uop_q.ctx == ctx_t'(c));
+    end
+  end
+
   assign shared_any = |shared_free_q;
   assign shared_pick_idx = first_shared(shared_free_q);
   assign shared_pick = preg_t'(SharedBase) + preg_t'(shared_pick_idx);
@@ -216,12 +277,11 @@ module sph_issue_rename
       // threshold is a single gate.
       sdb_need[c] = 3'd1;
       if (crack_i[c].idx_valid) sdb_need[c] = (crack_i[c].idx_rows > 4'(RowsPerReg)) ? 3'd3 : 3'd2;
-      sdb_ok[c] = !crack_i[c].store || ((sdb_need[c] == 3'd1) && (lsq_issue_sdb_credit_i[c] != '0))
-          || ((sdb_need[c] == 3'd2) && (lsq_issue_sdb_credit_i[c][2:1] != '0))
-          || ((sdb_need[c] == 3'd3) && ((lsq_issue_sdb_credit_i[c] == 3'd3)
-          || lsq_issue_sdb_credit_i[c][2]));
-      sdb_shared[c] = crack_i[c].store && lsq_issue_sdb_shared_i[c];
-      sdb_wait[c] = crack_i[c].store && lsq_issue_sdb_wait_i[c];
+      sdb_ok[c] = !crack_i[c].store || ((sdb_need[c] == 3'd1) && (sdb_credit[c] != '0))
+          || ((sdb_need[c] == 3'd2) && (sdb_credit[c][2:1] != '0))
+          || ((sdb_need[c] == 3'd3) && ((sdb_credit[c] == 3'd3) || sdb_credit[c][2]));
+      sdb_shared[c] = crack_i[c].store && (sdb_shared_q[c] || sdb_staged[c]);
+      sdb_wait[c] = crack_i[c].store && sdb_wait_q[c];
 
       // Resources that no other context can hold
       own_ok[c] = !ctu_issue_rob_full_i[c] && (!crack_i[c].to_xlu || xlu_issue_ready_i[c]);
@@ -569,11 +629,9 @@ module sph_issue_rename
   // flushed in that cycle.
   logic stage_valid_q;
   logic stage_rs_q;
-  logic stage_lsq_q;
   logic stage_xlu_q;
   logic stage_lg_q;
   logic stage_copy_q;
-  uop_t stage_uop_q;
   rob_alloc_t stage_alloc_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
