@@ -551,19 +551,61 @@ module sph_rs_bank
   end
 
   // Take the delivered halves byte by byte, inside the byte bounds of a mask load
+  // Every context offers the select at most its oldest entry, so the bounds are compared for
+  // each context's candidate beside the arbitration, and the pick only chooses a finished mask.
   localparam int LgBytes = LgRowW / 8;
   localparam int RowBytes = RowW / 8;
   logic [LgBytes-1:0] load_bytes;
+  logic load_partial;
+  logic [NumCtx-1:0][LgBytes-1:0] cand_bytes;
+  logic [NumCtx-1:0] cand_partial;
+  logic [NumCtx-1:0] load_granted;
+
   always_comb begin
-    logic [15:0] first_byte;
-    logic [15:0] end_byte;
-    logic [15:0] position;
-    first_byte = pick_info[PathLoad].scalar[31:16];
-    end_byte   = pick_info[PathLoad].scalar[15:0];
-    for (int b = 0; b < LgBytes; b++) begin
-      position = 16'(int'(pick_row[PathLoad]) * RowBytes + b) + 16'(lg_id_i) * 16'(LgBytes);
-      load_bytes[b] = pick_active[PathLoad][b/4]
-          && ((end_byte == '0) || ((position >= first_byte) && (position < end_byte)));
+    for (int c = 0; c < NumCtx; c++) begin
+      logic [31:0] scalar;
+      row_t row;
+      lg_halves_t active;
+      logic old_valid;
+      logic [15:0] first_byte;
+      logic [15:0] end_byte;
+      logic [15:0] position;
+      scalar = '0;
+      row = '0;
+      active = '0;
+      old_valid = 1'b0;
+      for (int i = 0; i < RsEntries; i++) begin
+        if (path_oldest[PathLoad][i] && (entry_ctx[i] == ctx_t'(c))) begin
+          scalar = scalar | entry_info[i].scalar[31:0];
+          row = row | entry_row[i];
+          active = active | entry_active[i];
+          old_valid = old_valid | entry_info[i].src_valid[SrcVs3];
+        end
+      end
+      first_byte = scalar[31:16];
+      end_byte   = scalar[15:0];
+      for (int b = 0; b < LgBytes; b++) begin
+        position = 16'(int'(row) * RowBytes + b) + 16'(lg_id_i) * 16'(LgBytes);
+        cand_bytes[c][b] = active[b/4]
+            && ((end_byte == '0) || ((position >= first_byte) && (position < end_byte)));
+      end
+      cand_partial[c] = old_valid && (cand_bytes[c] != '1);
+    end
+  end
+
+  // Choose the mask of the granted context
+  always_comb begin
+    load_bytes   = '0;
+    load_partial = 1'b0;
+    for (int c = 0; c < NumCtx; c++) begin
+      load_granted[c] = 1'b0;
+      for (int i = 0; i < RsEntries; i++) begin
+        if (path_pick[PathLoad][i] && (entry_ctx[i] == ctx_t'(c))) load_granted[c] = 1'b1;
+      end
+      if (load_granted[c]) begin
+        load_bytes   = load_bytes | cand_bytes[c];
+        load_partial = load_partial | cand_partial[c];
+      end
     end
   end
 
@@ -582,7 +624,7 @@ module sph_rs_bank
     load_d.last = (pick_row[PathLoad] == row_t'(RowsPerReg - 1));
     load_d.vd = pick_info[PathLoad].vd;
     load_d.vs2 = pick_info[PathLoad].vd;
-    load_d.rd_vs3 = pick_info[PathLoad].src_valid[SrcVs3] && (load_bytes != '1);
+    load_d.rd_vs3 = load_partial;
     load_d.scalar = XlenW'(load_bytes);
     load_d.vs3 = pick_info[PathLoad].src[SrcVs3];
     load_d.uop_idx = pick_info[PathLoad].uop_idx;
