@@ -73,11 +73,20 @@ module sph_cfg
   logic [31:0] rdata;
   logic mapped;
   logic refused;
-  logic floor_violation;
-  logic [RsSumW-1:0] rs_sum;
-  logic [RdTrkSumW-1:0] rdtrk_sum;
-  logic [WrTrkSumW-1:0] wrtrk_sum;
-  logic [SdbSumW-1:0] sdb_sum;
+  logic [NumCtx-1:0] ctx_refused;
+  logic stored_over;
+  logic [NumCtx-1:0][RsSumW-1:0] rs_others;
+  logic [NumCtx-1:0][RdTrkSumW-1:0] rdtrk_others;
+  logic [NumCtx-1:0][WrTrkSumW-1:0] wrtrk_others;
+  logic [NumCtx-1:0][SdbSumW-1:0] sdb_others;
+  logic [NumCtx-1:0] rs_over;
+  logic [NumCtx-1:0] rdtrk_over;
+  logic [NumCtx-1:0] wrtrk_over;
+  logic [NumCtx-1:0] sdb_over;
+  logic [NumCtx-1:0][RsSumW-1:0] rs_room;
+  logic [NumCtx-1:0][RdTrkSumW-1:0] rdtrk_room;
+  logic [NumCtx-1:0][WrTrkSumW-1:0] wrtrk_room;
+  logic [NumCtx-1:0][SdbSumW-1:0] sdb_room;
 
   // Hold ready low until the first edge after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -133,31 +142,74 @@ module sph_cfg
   end
 
   // Check minimums of the configuration after the write
-  // Only the written context can break a floor, because every accepted write keeps them.
+  // Only the written context can break a floor, because every accepted write keeps them. The
+  // headroom left by the other contexts comes from the stored settings alone, so the request
+  // meets only one compare per resource on its way to the error flag.
   always_comb begin
-    rs_sum = '0;
-    rdtrk_sum = '0;
-    wrtrk_sum = '0;
-    sdb_sum = '0;
-    floor_violation = 1'b0;
     for (int c = 0; c < NumCtx; c++) begin
-      candidate[c] = ctx_sel[c] ? ctx_bus_proposed[c] : cfg_all_ctx_o[c];
-      if (candidate[c].enable) begin
-        rs_sum = rs_sum + RsSumW'(candidate[c].rs_min);
-        rdtrk_sum = rdtrk_sum + RdTrkSumW'(candidate[c].rdtrk_min);
-        wrtrk_sum = wrtrk_sum + WrTrkSumW'(candidate[c].wrtrk_min);
-        sdb_sum = sdb_sum + SdbSumW'(candidate[c].sdb_min);
-        if (ctx_sel[c] && ((candidate[c].rdtrk_min < 8'(RdTrkFloor)) ||
-                           (candidate[c].sdb_min < 5'(SdbFloor)))) begin
-          floor_violation = 1'b1;
+      rs_others[c] = '0;
+      rdtrk_others[c] = '0;
+      wrtrk_others[c] = '0;
+      sdb_others[c] = '0;
+      for (int d = 0; d < NumCtx; d++) begin
+        if ((d != c) && cfg_all_ctx_o[d].enable) begin
+          rs_others[c] = rs_others[c] + RsSumW'(cfg_all_ctx_o[d].rs_min);
+          rdtrk_others[c] = rdtrk_others[c] + RdTrkSumW'(cfg_all_ctx_o[d].rdtrk_min);
+          wrtrk_others[c] = wrtrk_others[c] + WrTrkSumW'(cfg_all_ctx_o[d].wrtrk_min);
+          sdb_others[c] = sdb_others[c] + SdbSumW'(cfg_all_ctx_o[d].sdb_min);
         end
       end
     end
   end
 
-  assign refused = floor_violation || (rs_sum > RsSumW'(RsEntries)) ||
-      (rdtrk_sum > RdTrkSumW'(NumRdTrk)) || (wrtrk_sum > WrTrkSumW'(NumWrTrk)) ||
-      (sdb_sum > SdbSumW'(NumSdbSlots));
+  // Work out the room left to each context
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      rs_over[c] = rs_others[c] > RsSumW'(RsEntries);
+      rdtrk_over[c] = rdtrk_others[c] > RdTrkSumW'(NumRdTrk);
+      wrtrk_over[c] = wrtrk_others[c] > WrTrkSumW'(NumWrTrk);
+      sdb_over[c] = sdb_others[c] > SdbSumW'(NumSdbSlots);
+      rs_room[c] = RsSumW'(RsEntries) - rs_others[c];
+      rdtrk_room[c] = RdTrkSumW'(NumRdTrk) - rdtrk_others[c];
+      wrtrk_room[c] = WrTrkSumW'(NumWrTrk) - wrtrk_others[c];
+      sdb_room[c] = SdbSumW'(NumSdbSlots) - sdb_others[c];
+    end
+  end
+
+  // Check the stored settings for an access to no context block
+  assign stored_over = rs_over[0] || rdtrk_over[0] || wrtrk_over[0] || sdb_over[0] ||
+      (cfg_all_ctx_o[0].enable && (
+      (RsSumW'(cfg_all_ctx_o[0].rs_min) > rs_room[0]) ||
+      (RdTrkSumW'(cfg_all_ctx_o[0].rdtrk_min) > rdtrk_room[0]) ||
+      (WrTrkSumW'(cfg_all_ctx_o[0].wrtrk_min) > wrtrk_room[0]) ||
+      (SdbSumW'(cfg_all_ctx_o[0].sdb_min) > sdb_room[0])));
+
+  // Check the proposed settings of each context against its room
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      candidate[c]   = ctx_bus_proposed[c];
+      ctx_refused[c] = rs_over[c] || rdtrk_over[c] || wrtrk_over[c] || sdb_over[c];
+      if (candidate[c].enable) begin
+        if ((RsSumW'(candidate[c].rs_min) > rs_room[c]) ||
+            (RdTrkSumW'(candidate[c].rdtrk_min) > rdtrk_room[c]) ||
+            (WrTrkSumW'(candidate[c].wrtrk_min) > wrtrk_room[c]) ||
+            (SdbSumW'(candidate[c].sdb_min) > sdb_room[c]) ||
+            (candidate[c].rdtrk_min < 8'(RdTrkFloor)) || (candidate[c].sdb_min < 5'(SdbFloor)))
+        begin
+          ctx_refused[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Pick the written context, or the stored settings for any other address
+  always_comb begin
+    refused = 1'b0;
+    for (int c = 0; c < NumCtx; c++) begin
+      if (ctx_sel[c] && ctx_refused[c]) refused = 1'b1;
+    end
+    if (ctx_sel == '0) refused = stored_over;
+  end
 
   // Steer the access to one context block
   always_comb begin
