@@ -164,24 +164,33 @@ release's RTL where a run finished:
      - Worst path
      - Make target
    * - ``sph_issue``
-     - +22
+     - +15
      - decode's descriptor valid, from the issue channel
      - ``make synth-unit-sph_issue``
+   * - ``sph_rs_bank``
+     - +6
+     - the entry count of the RS quota, from an entry's row state
+     - ``make synth-unit-sph_rs_bank``
    * - ``sph_ctu``
      - +386
      - ROB state, from the head pointer
      - ``make synth-unit-sph_ctu``
    * - ``sph_isc``
-     - +260
+     - +179
      - one compare-exchange layer
      - ``make synth-unit-sph_isc``
+   * - ``sph_cfg``
+     - +262
+     - the APB error flag, from the APB request
+     - ``make synth-unit-sph_cfg``
    * - ``sph_xlu``
      - -136
      - gather phase register, from the job head
      - ``make synth-unit-sph_xlu``
 
-The unit runs above are from before the FP reduction tree and the copy slot
-were merged, apart from ``sph_issue``, which includes the copy slot.
+The runs of ``sph_ctu`` and ``sph_xlu`` are from before the FP reduction tree
+and the copy slot were merged. The other four are on this release's RTL,
+after the timing changes described below.
 
 The whole large build (``make synth``) was synthesized on this release's RTL
 on an otherwise idle host, in about 12 minutes (4,071,055 cells, 693,654 um2
@@ -225,7 +234,20 @@ group RAM's bypass flag (-906 ps), from the sorter's output into the group
 RAM's write data (-834 ps) and from the store data buffer's check read into
 its RAM bypass (-808 ps). Many of the worst paths cross a unit boundary
 without a register, so the unit-alone runs do not show them. None of these
-paths was mended in this release.
+three paths was mended in this release.
+
+After that run, four of the paths in the table were mended in the RTL, and
+the whole build has not been synthesized again. Rename takes the LSQ's store
+data credit from a register. The sorter takes its input into a register with
+a skid register behind it, so its ready comes from flops and a group takes
+one cycle longer to pass. The RS bank compares a load row's byte bounds for
+each context's candidate beside the select. The configuration block checks
+a written minimum against room worked out from the stored settings. Two
+paths that cross a unit boundary without a register remain, because mending
+either needs a change to what passes between the units. These are the RS
+banks' ready, which is worked out from the micro-op in the dispatch stage and
+read by rename's arbitration in the same cycle, and decode's descriptor
+valid, which runs from the issue channel into the LSQ's memory-order queue.
 
 Layout
 ------
