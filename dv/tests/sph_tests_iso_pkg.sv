@@ -1200,6 +1200,8 @@ package sph_tests_iso_pkg;
       end
     endfunction
 
+    bit caps_done;
+
     // Move the shared-register caps while the contexts run
     task move_caps();
       int caps[4] = '{0, 8, 32, 16};
@@ -1212,15 +1214,19 @@ package sph_tests_iso_pkg;
         end
         sph_tb_log::info($sformatf("shared register caps moved, step %0d", step));
       end
+      caps_done = 1;
     endtask
 
+    // Read the counters only once the cap thread has left the APB bus, which has one host
     virtual task body();
       bit [31:0] stall;
+      caps_done = 0;
       start_cores();
       fork
         move_caps();
       join_none
       wait_cores();
+      wait (caps_done);
       foreach (ctx_used[c]) begin
         apb.read(ctx_reg(c, RegDstall), stall);
         sph_tb_log::info($sformatf("context %0d: %0d dispatch stall cycles", c, stall));
