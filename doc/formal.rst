@@ -137,7 +137,7 @@ measured.
      - Sorter, small build, three sort keys
      - Valid slots come first, in ascending (address, element) order
      - BMC, bitwuzla
-     - Depth 16, not finished in 248 s
+     - Depth 17, passed in 79 s in a run of this task alone
    * - ``sph_ctu_rob``
      - Reorder buffer, small build, one context
      - Micro-ops commit in allocation order, and nothing allocated before a
@@ -381,8 +381,8 @@ Not proved
   keeps the element count and the context at every layer in simulation, and
   ``a_group_elements`` in ``formal/sph_isc_props.sv`` compares every output
   group with its input group.
-* Sorter order is bounded to depth 16, so it covers the groups that reach
-  the output within 16 cycles of reset. The sorter is 13 stages deep.
+* Sorter order is bounded to depth 17, so it covers the groups that reach
+  the output within 17 cycles of reset. The sorter is 14 stages deep.
 * Sorter ``dup_drop`` (the last element wins on a duplicate store address),
   ``min_addr`` and ``max_addr`` are checked only in simulation by the bound
   checker.
