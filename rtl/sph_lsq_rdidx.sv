@@ -288,8 +288,9 @@ module sph_lsq_rdidx
     assign ram_wr_addr[g] = ram_addr_t'({ctx, wr_slot_q[ctx][g], wr_step_q[ctx][g]});
 
     sph_ram_1r1w #(
-        .Depth(RamDepth),
-        .Width(LgRowW)
+        .Depth      (RamDepth),
+        .Width      (LgRowW),
+        .CompareLate(1'b1)
     ) u_idx_ram (
         .clk_i    (clk_i),
         .rd_en_i  (ram_rd_en),

@@ -37,8 +37,9 @@ module sph_lsq_sdb_ram
   for (genvar g = 0; g < NumLg; g++) begin : gen_lg
     for (genvar b = 0; b < GroupRows; b++) begin : gen_bank
       sph_ram_1r1w #(
-          .Depth(BankDepth),
-          .Width(LgRowW)
+          .Depth      (BankDepth),
+          .Width      (LgRowW),
+          .CompareLate(1'b1)
       ) u_ram (
           .clk_i    (clk_i),
           .rd_en_i  (rd_en_i),

@@ -275,8 +275,9 @@ module sph_lsq_wrport
   assign copy_line = copy_lines_q[copy_beat_q];
 
   sph_ram_1r1w #(
-      .Depth(StageBeats),
-      .Width(StageW)
+      .Depth      (StageBeats),
+      .Width      (StageW),
+      .CompareLate(1'b1)
   ) u_stage_ram (
       .clk_i    (clk_i),
       .rd_en_i  (rd_en),

@@ -1,8 +1,9 @@
 // One-read one-write RAM wrapper
 
 module sph_ram_1r1w #(
-    parameter  int Depth = 96,
-    parameter  int Width = 64,
+    parameter int Depth = 96,
+    parameter int Width = 64,
+    parameter bit CompareLate = 1'b0,
     localparam int AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
@@ -25,23 +26,46 @@ module sph_ram_1r1w #(
   localparam int RowSelW = (MacroRows > 1) ? $clog2(MacroRows) : 1;
 
   // Same-address bypass
-  logic bypass_q;
+  logic bypass;
   logic [Width-1:0] bypass_data_q;
   logic [Width-1:0] array_data;
-  logic collide;
 
-  assign collide = rd_en_i && wr_en_i && (rd_addr_i == wr_addr_i);
-
-  // Capture the flag and the write data every cycle, so that the late read
-  // and write enables reach one flop only. Read data is therefore valid in the
+  // Capture the write data every cycle. Read data is therefore valid in the
   // cycle after the read and not later.
   always_ff @(posedge clk_i) begin
-    bypass_q <= collide;
     bypass_data_q <= wr_data_i;
   end
 
+  // Compare the addresses before or after the clock edge
+  // CompareLate registers both ports and compares them in the read cycle, so
+  // that enables and addresses that arrive late reach their own flops only,
+  // at the cost of the compare on the read data path.
+  if (CompareLate) begin : g_compare_late
+    logic rd_en_q;
+    logic wr_en_q;
+    logic [AddrW-1:0] rd_addr_q;
+    logic [AddrW-1:0] wr_addr_q;
+
+    always_ff @(posedge clk_i) begin
+      rd_en_q   <= rd_en_i;
+      wr_en_q   <= wr_en_i;
+      rd_addr_q <= rd_addr_i;
+      wr_addr_q <= wr_addr_i;
+    end
+
+    assign bypass = rd_en_q && wr_en_q && (rd_addr_q == wr_addr_q);
+  end else begin : g_compare_early
+    logic bypass_q;
+
+    always_ff @(posedge clk_i) begin
+      bypass_q <= rd_en_i && wr_en_i && (rd_addr_i == wr_addr_i);
+    end
+
+    assign bypass = bypass_q;
+  end
+
   // Write-first: a read of the word written in the same cycle returns the new data
-  assign rd_data_o = bypass_q ? bypass_data_q : array_data;
+  assign rd_data_o = bypass ? bypass_data_q : array_data;
 
   if (UseMacro) begin : g_macro
     logic [MacroRows-1:0][PadWidth-1:0] row_data;
