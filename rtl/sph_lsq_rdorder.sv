@@ -97,6 +97,33 @@ module sph_lsq_rdorder
     end
   end
 
+  // Look up the head that follows the current one
+  // Both candidates come from registers, so the crossbar's late take only selects between the
+  // current head and this one. The trackers of a burst share its micro-op, so the burst's ID
+  // gives the micro-op of its first beat without a beat map lookup.
+  logic [NumCtx-1:0][QPtrW-1:0] next_rd;
+  logic [NumCtx-1:0] next_push;
+  logic [NumCtx-1:0] stay_push;
+  logic [NumCtx-1:0] same_entry;
+  dq_entry_t [NumCtx-1:0] next_entry;
+  rd_trk_t [NumCtx-1:0] beat_trk;
+  rd_trk_t [NumCtx-1:0] next_trk;
+  moq_idx_t [NumCtx-1:0] next_moq;
+  uop_idx_t [NumCtx-1:0] next_uop;
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      next_rd[c] = dq_rd_q[c] + 1'b1;
+      same_entry[c] = (dq_beat_q[c] != cand_beats_m1_q[c]);
+      next_push[c] = dq_push[c] && (next_rd[c] == dq_wr_q[c]);
+      stay_push[c] = dq_push[c] && (dq_rd_q[c] == dq_wr_q[c]);
+      next_entry[c] = dq_q[c][next_rd[c][ArIdW-1:0]];
+      beat_trk[c] = id_map_i[cand_id_q[c]][dq_beat_q[c]+1'b1];
+      next_trk[c] = id_map_i[next_entry[c].id][0];
+      next_moq[c] = trk_moq_i[next_entry[c].id];
+      next_uop[c] = trk_uop_i[next_entry[c].id];
+    end
+  end
+
   // Next head of each delivery order, taking a burst pushed in this cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -109,24 +136,22 @@ module sph_lsq_rdorder
       cand_uop_q <= '0;
     end else begin
       for (int c = 0; c < NumCtx; c++) begin
-        dq_entry_t entry;
-        rd_trk_t   trk;
         cand_valid_q[c] <= (dq_rd_d[c] != dq_wr_d[c]);
         cand_beat_q[c]  <= dq_beat_d[c];
-        if (dq_push[c] && (dq_rd_d[c] == dq_wr_q[c])) begin
+        if (take_i[c] && same_entry[c]) begin
+          cand_trk_q[c] <= beat_trk[c];
+        end else if (take_i[c] ? next_push[c] : stay_push[c]) begin
           cand_id_q[c] <= new_trk_i[push_beats_m1_i];
-          cand_trk_q[c] <= new_trk_i[dq_beat_d[c]];
+          cand_trk_q[c] <= new_trk_i[0];
           cand_beats_m1_q[c] <= push_beats_m1_i;
           cand_moq_q[c] <= push_moq_i;
           cand_uop_q[c] <= push_uop_i;
-        end else begin
-          entry = dq_q[c][dq_rd_d[c][ArIdW-1:0]];
-          trk   = id_map_i[entry.id][dq_beat_d[c]];
-          cand_id_q[c] <= entry.id;
-          cand_trk_q[c] <= trk;
-          cand_beats_m1_q[c] <= entry.beats_m1;
-          cand_moq_q[c] <= trk_moq_i[trk];
-          cand_uop_q[c] <= trk_uop_i[trk];
+        end else if (take_i[c]) begin
+          cand_id_q[c] <= next_entry[c].id;
+          cand_trk_q[c] <= next_trk[c];
+          cand_beats_m1_q[c] <= next_entry[c].beats_m1;
+          cand_moq_q[c] <= next_moq[c];
+          cand_uop_q[c] <= next_uop[c];
         end
       end
     end

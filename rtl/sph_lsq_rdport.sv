@@ -40,6 +40,7 @@ module sph_lsq_rdport
 
   localparam int T = NumRdTrk;
   localparam int CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
+  localparam int LineSlots = 3;
 
   typedef struct packed {
     group_mask_t second_members;
@@ -85,11 +86,11 @@ module sph_lsq_rdport
   logic fetch_valid_q;
   logic fetch_second_q;
   rd_line_meta_t fetch_meta_q;
-  rd_line_meta_t [1:0] line_meta_q;
-  logic [1:0][LineW-1:0] line_data_q;
-  logic [1:0] line_valid_q;
-  logic line_rd_q;
-  logic line_wr_q;
+  rd_line_meta_t [LineSlots-1:0] line_meta_q;
+  logic [LineSlots-1:0][LineW-1:0] line_data_q;
+  logic [LineSlots-1:0] line_valid_q;
+  logic [1:0] line_rd_q;
+  logic [1:0] line_wr_q;
   logic started_q;
   row_t row_q;
   logic [NumLg-1:0] acc_q;
@@ -291,8 +292,10 @@ module sph_lsq_rdport
     end
   end
 
-  assign line_count = 2'(line_valid_q[0]) + 2'(line_valid_q[1]);
-  assign xb_credit  = (line_count + 2'(fetch_valid_q) - 2'(line_pop)) < 2'd2;
+  // Count a slot free only once its line has left
+  // The third slot keeps one line a cycle going without the late row step in this decision.
+  assign line_count = 2'(line_valid_q[0]) + 2'(line_valid_q[1]) + 2'(line_valid_q[2]);
+  assign xb_credit  = (3'(line_count) + 3'(fetch_valid_q)) < 3'(LineSlots);
 
   sph_wdrr_arb #(
       .N      (NumCtx),
@@ -349,8 +352,9 @@ module sph_lsq_rdport
 
   // Line buffers
   sph_ram_1r1w #(
-      .Depth(T),
-      .Width(LineW)
+      .Depth      (T),
+      .Width      (LineW),
+      .CompareLate(1'b1)
   ) u_line_ram (
       .clk_i    (clk_i),
       .rd_en_i  (xb_take && !cur_stale[xb_grant_idx]),
@@ -370,8 +374,9 @@ module sph_lsq_rdport
       };
 
   sph_ram_1r1w #(
-      .Depth(T),
-      .Width($bits(line_map_t))
+      .Depth      (T),
+      .Width      ($bits(line_map_t)),
+      .CompareLate(1'b1)
   ) u_map_ram (
       .clk_i    (clk_i),
       .rd_en_i  (xb_take && !cur_stale[xb_grant_idx]),
@@ -602,8 +607,8 @@ module sph_lsq_rdport
       line_meta_q <= '0;
       line_data_q <= '0;
       line_valid_q <= '0;
-      line_rd_q <= 1'b0;
-      line_wr_q <= 1'b0;
+      line_rd_q <= '0;
+      line_wr_q <= '0;
       started_q <= 1'b0;
       row_q <= '0;
       acc_q <= '0;
@@ -618,11 +623,11 @@ module sph_lsq_rdport
                                                          : map_rdata.members;
         line_data_q[line_wr_q] <= rotate_bytes(ram_rdata, fetch_meta_q.rot);
         line_valid_q[line_wr_q] <= 1'b1;
-        line_wr_q <= !line_wr_q;
+        line_wr_q <= (line_wr_q == 2'(LineSlots - 1)) ? '0 : line_wr_q + 1'b1;
       end
       if (line_pop) begin
         line_valid_q[line_rd_q] <= 1'b0;
-        line_rd_q <= !line_rd_q;
+        line_rd_q <= (line_rd_q == 2'(LineSlots - 1)) ? '0 : line_rd_q + 1'b1;
         started_q <= 1'b0;
         acc_q <= '0;
       end else if (step_done) begin
