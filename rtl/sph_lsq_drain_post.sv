@@ -104,15 +104,22 @@ module sph_lsq_drain_post
   // Group buffers
   logic load;
   logic load_q;
+  logic pending_q;
+  logic room_q;
+  logic loaded_q;
   st_group_data_t data_rd;
   st_sorted_t sorted_rd;
 
+  // Read the next group's address every cycle
+  // An enable from the load decision would put every macro's enable pin on that path, and the
+  // data is only used in the cycle after a load.
   sph_ram_1r1w #(
-      .Depth(D),
-      .Width($bits(st_group_data_t))
+      .Depth      (D),
+      .Width      ($bits(st_group_data_t)),
+      .CompareLate(1'b1)
   ) u_data_ram (
       .clk_i    (clk_i),
-      .rd_en_i  (load),
+      .rd_en_i  (1'b1),
       .rd_addr_i(load_ptr_q[IdxW-1:0]),
       .rd_data_o(data_rd),
       .wr_en_i  (data_wr_i),
@@ -121,11 +128,12 @@ module sph_lsq_drain_post
   );
 
   sph_ram_1r1w #(
-      .Depth(D),
-      .Width($bits(st_sorted_t))
+      .Depth      (D),
+      .Width      ($bits(st_sorted_t)),
+      .CompareLate(1'b1)
   ) u_sorted_ram (
       .clk_i    (clk_i),
-      .rd_en_i  (load),
+      .rd_en_i  (1'b1),
       .rd_addr_i(load_ptr_q[IdxW-1:0]),
       .rd_data_o(sorted_rd),
       .wr_en_i  (srt_valid_i),
@@ -145,7 +153,9 @@ module sph_lsq_drain_post
   end
 
   // Load the next sorted group while the working set has room for it
-  assign load   = (load_ptr_q != exit_ptr_q) && ((int'(work_count) + int'(load_q)) < WorkDepth);
+  // Both conditions are worked out a cycle ahead, because the read pointer also drives the
+  // address pins of every macro of both buffers.
+  assign load   = pending_q && room_q;
   assign load_o = load;
 
   // Put the loaded data in sorted order
@@ -225,8 +235,17 @@ module sph_lsq_drain_post
   assign uop_done_o = (end_rd_q != end_wr_q) && (end_dist < st_group_ptr_t'(D));
   assign uop_done_moq_o = end_head.moq;
   assign end_room_o = (EndPtrW'(end_wr_q - end_rd_q) <= EndPtrW'(EndDepth - 3));
-  assign idle_o = (end_rd_q == end_wr_q) && (work_valid_q == '0) && (load_ptr_q == data_ptr_q)
-      && !load_q;
+  assign idle_o = (end_rd_q == end_wr_q) && (work_valid_q == '0) && loaded_q && !load_q;
+
+  // Look ahead at the pointers and the working set
+  st_group_ptr_t load_ptr_next;
+  st_group_ptr_t exit_ptr_next;
+  st_group_ptr_t data_ptr_next;
+  logic [$clog2(WorkDepth+1)-1:0] work_count_next;
+  assign load_ptr_next = load_ptr_q + st_group_ptr_t'(load);
+  assign exit_ptr_next = exit_ptr_q + st_group_ptr_t'(srt_valid_i);
+  assign data_ptr_next = data_ptr_q + st_group_ptr_t'(data_wr_i);
+  assign work_count_next = work_count - ($bits(work_count))'(retire) + ($bits(work_count))'(load_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -235,6 +254,9 @@ module sph_lsq_drain_post
       load_ptr_q <= '0;
       retire_ptr_q <= '0;
       load_q <= 1'b0;
+      pending_q <= 1'b0;
+      room_q <= 1'b1;
+      loaded_q <= 1'b1;
       work_valid_q <= '0;
       work_q <= '0;
       work_data_q <= '0;
@@ -252,6 +274,9 @@ module sph_lsq_drain_post
       if (load) load_ptr_q <= load_ptr_q + 1'b1;
       if (retire) retire_ptr_q <= retire_ptr_q + 1'b1;
       load_q <= load;
+      pending_q <= (load_ptr_next != exit_ptr_next);
+      room_q <= (int'(work_count_next) + int'(load)) < WorkDepth;
+      loaded_q <= (load_ptr_next == data_ptr_next);
 
       // Shift out the retired group and append the loaded one
       valid = work_valid_q;
