@@ -68,7 +68,7 @@ Behind the sorter, sorted load groups of every context wait in one RAM,
 ``SortBufDepth`` (32) groups per context. A group enters the sorter only
 while the context's groups in the sorter and in this buffer number fewer
 than 32, so the sorter never stalls. The depth covers the time from a
-group's address generation to its last request, about 17 cycles, with room
+group's address generation to its last request, about 18 cycles, with room
 to spare. Each cycle a context sends up to one
 request per port from its oldest group: the lowest line of that port that
 is still waiting, paired with the next line as a two-beat burst when that

@@ -1266,6 +1266,10 @@ register). A flush
 drops the flushed context's load groups in every stage, but never a store
 group, because a store group belongs to a committed store.
 
+The LSQ registers a load group as it leaves the sorter and writes it into the
+load buffer in the next cycle, so a group waits one cycle between the sorter
+output and the buffer. A flush of its context drops it in that register too.
+
 Reads in flight at a flush
 --------------------------
 

@@ -64,28 +64,45 @@ module sph_lsq_rdsort
     group_mask_t [SorterWidth-1:0] members;
   } group_rec_t;
 
+  // Register the sorter output
+  // The range check and the member maps below take most of a cycle, so the load group is
+  // registered as it arrives. A flush drops it here and again at the buffer.
+  logic srt_valid_q;
+  isc_out_t srt_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      srt_valid_q <= 1'b0;
+    end else begin
+      srt_valid_q <= srt_valid_i && !srt_i.store && !flush_i[srt_i.ctx];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (srt_valid_i && !srt_i.store) srt_q <= srt_i;
+  end
+
   logic  srt_take;
   ctx_t  srt_ctx;
   addr_t srt_last;
-  assign srt_ctx  = srt_i.ctx;
-  assign srt_last = srt_i.max_addr + (srt_i.eew64 ? addr_t'(7) : addr_t'(3));
-  assign srt_take = srt_valid_i && !srt_i.store && !flush_i[srt_ctx];
+  assign srt_ctx  = srt_q.ctx;
+  assign srt_last = srt_q.max_addr + (srt_q.eew64 ? addr_t'(7) : addr_t'(3));
+  assign srt_take = srt_valid_q && !flush_i[srt_ctx];
 
   // Convert the sorter output
   group_rec_t srt_rec;
   group_tag_t srt_tag;
-  assign srt_tag = srt_i.tag;
+  assign srt_tag = srt_q.tag;
   always_comb begin
-    srt_rec.epoch = srt_i.epoch;
+    srt_rec.epoch = srt_q.epoch;
     srt_rec.moq   = srt_tag.moq;
     srt_rec.uop   = srt_tag.uop;
-    srt_rec.eew64 = srt_i.eew64;
-    srt_rec.block = srt_i.slots[0].elem[ElemW-1:GroupIdxW];
+    srt_rec.eew64 = srt_q.eew64;
+    srt_rec.block = srt_q.slots[0].elem[ElemW-1:GroupIdxW];
 
     // Keep the older stores and fences that the group's range may meet
     for (int j = 0; j < MoqEntries; j++) begin
       srt_rec.blockers[j] = block_i[srt_ctx][srt_tag.moq][j] && (!known_i[srt_ctx][j]
-          || ((lo_i[srt_ctx][j] <= srt_last) && (srt_i.min_addr < hi_i[srt_ctx][j])));
+          || ((lo_i[srt_ctx][j] <= srt_last) && (srt_q.min_addr < hi_i[srt_ctx][j])));
     end
     srt_rec.words   = '0;
     srt_rec.heads   = '0;
@@ -93,15 +110,15 @@ module sph_lsq_rdsort
     srt_rec.follow  = '0;
     srt_rec.members = '0;
     for (int s = 0; s < SorterWidth; s++) begin
-      srt_rec.line[s]  = srt_i.slots[s].addr[AddrW-1:LineOffsetW];
-      srt_rec.heads[s] = srt_i.slots[s].line_head;
-      if (srt_i.slots[s].valid) begin
-        srt_rec.words[srt_i.slots[s].elem[GroupIdxW-1:0]] =
-            srt_i.slots[s].addr[LineOffsetW-1:LineOffsetW-WordIdxW];
+      srt_rec.line[s]  = srt_q.slots[s].addr[AddrW-1:LineOffsetW];
+      srt_rec.heads[s] = srt_q.slots[s].line_head;
+      if (srt_q.slots[s].valid) begin
+        srt_rec.words[srt_q.slots[s].elem[GroupIdxW-1:0]] =
+            srt_q.slots[s].addr[LineOffsetW-1:LineOffsetW-WordIdxW];
       end
       for (int t = 0; t < SorterWidth; t++) begin
-        if (srt_i.slots[s].line_members[t]) begin
-          srt_rec.members[s][srt_i.slots[t].elem[GroupIdxW-1:0]] = 1'b1;
+        if (srt_q.slots[s].line_members[t]) begin
+          srt_rec.members[s][srt_q.slots[t].elem[GroupIdxW-1:0]] = 1'b1;
         end
       end
     end
@@ -243,7 +260,8 @@ module sph_lsq_rdsort
   // The buffer is read for a context chosen from registered state, and the read is taken only
   // if the context's head leaves in this cycle or is empty. A group whose lines all go out at
   // once then frees its place without a gap, and the late decision to leave ends at the
-  // pointers instead of the buffer's read address. Empty heads are read first.
+  // pointers instead of the buffer's read address. A flush likewise only stops the take.
+  // Empty heads are read first.
   logic [NumCtx-1:0] fetch_any;
   logic [NumCtx-1:0] fetch_empty;
   logic fetch_try;
@@ -251,7 +269,7 @@ module sph_lsq_rdsort
   logic [CtxIdxW-1:0] fetch_ctx;
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      fetch_any[c]   = (stored_q[c] != '0) && !flush_i[c];
+      fetch_any[c]   = (stored_q[c] != '0);
       fetch_empty[c] = fetch_any[c] && !cur_valid[c];
     end
     fetch_try = 1'b0;
@@ -272,15 +290,16 @@ module sph_lsq_rdsort
         fetch_ctx = c;
       end
     end
-    fetch = fetch_try && (!cur_valid[fetch_ctx] || pop[fetch_ctx]);
+    fetch = fetch_try && !flush_i[fetch_ctx] && (!cur_valid[fetch_ctx] || pop[fetch_ctx]);
   end
 
   assign ram_rd_en   = fetch_try;
   assign ram_rd_addr = ram_addr_t'({fetch_ctx, rd_ptr_q[fetch_ctx]});
 
   sph_ram_1r1w #(
-      .Depth(RamDepth),
-      .Width($bits(group_rec_t))
+      .Depth      (RamDepth),
+      .Width      ($bits(group_rec_t)),
+      .CompareLate(1'b1)
   ) u_group_ram (
       .clk_i    (clk_i),
       .rd_en_i  (ram_rd_en),
@@ -352,6 +371,6 @@ module sph_lsq_rdsort
 
   // Sorter fields not used by loads
   logic unused_fields;
-  assign unused_fields = ^{srt_i};
+  assign unused_fields = ^{srt_q};
 
 endmodule
