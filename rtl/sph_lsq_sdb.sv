@@ -455,13 +455,40 @@ module sph_lsq_sdb
     end
   end
 
+  // Stage the row writes
+  // The slot match takes most of a cycle, so the RAM copies are written one cycle later. No read
+  // meets a row before that, because every read waits for the slot state that the match sets,
+  // and a read in the cycle of the staged write takes the data from the RAM bypass.
+  logic [NumLg-1:0] wr_en_q;
+  sdb_idx_t [NumLg-1:0] wr_slot_q;
+  row_t [NumLg-1:0] wr_row_q;
+  lg_row_data_t [NumLg-1:0] wr_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_en_q <= '0;
+    end else begin
+      wr_en_q <= wr_en;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int g = 0; g < NumLg; g++) begin
+      if (wr_en[g]) begin
+        wr_slot_q[g] <= wr_slot[g];
+        wr_row_q[g]  <= wr_row[g];
+        wr_data_q[g] <= wr_data[g];
+      end
+    end
+  end
+
   // Copies for the window check, the drains' data and the drains' indices
   sph_lsq_sdb_ram u_chk_ram (
       .clk_i    (clk_i),
-      .wr_en_i  (wr_en),
-      .wr_slot_i(wr_slot),
-      .wr_row_i (wr_row),
-      .wr_data_i(wr_data),
+      .wr_en_i  (wr_en_q),
+      .wr_slot_i(wr_slot_q),
+      .wr_row_i (wr_row_q),
+      .wr_data_i(wr_data_q),
       .rd_en_i  (chk_rd_req),
       .rd_slot_i(chk_rd_slot),
       .rd_row_i (chk_rd_row),
@@ -470,10 +497,10 @@ module sph_lsq_sdb
 
   sph_lsq_sdb_ram u_data_ram (
       .clk_i    (clk_i),
-      .wr_en_i  (wr_en),
-      .wr_slot_i(wr_slot),
-      .wr_row_i (wr_row),
-      .wr_data_i(wr_data),
+      .wr_en_i  (wr_en_q),
+      .wr_slot_i(wr_slot_q),
+      .wr_row_i (wr_row_q),
+      .wr_data_i(wr_data_q),
       .rd_en_i  (rd_any),
       .rd_slot_i(rd_slot_i[rd_sel]),
       .rd_row_i (rd_row_i[rd_sel]),
@@ -482,10 +509,10 @@ module sph_lsq_sdb
 
   sph_lsq_sdb_ram u_idx_ram (
       .clk_i    (clk_i),
-      .wr_en_i  (wr_en),
-      .wr_slot_i(wr_slot),
-      .wr_row_i (wr_row),
-      .wr_data_i(wr_data),
+      .wr_en_i  (wr_en_q),
+      .wr_slot_i(wr_slot_q),
+      .wr_row_i (wr_row_q),
+      .wr_data_i(wr_data_q),
       .rd_en_i  (rd_any),
       .rd_slot_i(rd_idx_slot_i[rd_sel]),
       .rd_row_i (rd_idx_row_i[rd_sel]),
