@@ -483,13 +483,15 @@ module sph_lsq_sdb
   end
 
   // Copies for the window check, the drains' data and the drains' indices
+  // The copies read every cycle, because a read enable from the arbiters would drive every
+  // macro's enable pin late in the cycle. Read data is used only in the cycle after a grant.
   sph_lsq_sdb_ram u_chk_ram (
       .clk_i    (clk_i),
       .wr_en_i  (wr_en_q),
       .wr_slot_i(wr_slot_q),
       .wr_row_i (wr_row_q),
       .wr_data_i(wr_data_q),
-      .rd_en_i  (chk_rd_req),
+      .rd_en_i  (1'b1),
       .rd_slot_i(chk_rd_slot),
       .rd_row_i (chk_rd_row),
       .rd_data_o(chk_rd_data)
@@ -501,7 +503,7 @@ module sph_lsq_sdb
       .wr_slot_i(wr_slot_q),
       .wr_row_i (wr_row_q),
       .wr_data_i(wr_data_q),
-      .rd_en_i  (rd_any),
+      .rd_en_i  (1'b1),
       .rd_slot_i(rd_slot_i[rd_sel]),
       .rd_row_i (rd_row_i[rd_sel]),
       .rd_data_o(rd_data_o)
@@ -513,7 +515,7 @@ module sph_lsq_sdb
       .wr_slot_i(wr_slot_q),
       .wr_row_i (wr_row_q),
       .wr_data_i(wr_data_q),
-      .rd_en_i  (rd_any),
+      .rd_en_i  (1'b1),
       .rd_slot_i(rd_idx_slot_i[rd_sel]),
       .rd_row_i (rd_idx_row_i[rd_sel]),
       .rd_data_o(rd_idx_data_o)
@@ -521,6 +523,6 @@ module sph_lsq_sdb
 
   // Fields that the buffer does not read
   logic unused_fields;
-  assign unused_fields = ^{flush_i, disp_uop_i, rd_credit};
+  assign unused_fields = ^{flush_i, disp_uop_i, rd_credit, chk_rd_req};
 
 endmodule
