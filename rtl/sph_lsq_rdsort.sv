@@ -112,8 +112,9 @@ module sph_lsq_rdsort
     for (int s = 0; s < SorterWidth; s++) begin
       srt_rec.line[s]  = srt_q.slots[s].addr[AddrW-1:LineOffsetW];
       srt_rec.heads[s] = srt_q.slots[s].line_head;
+      // Merge the words by OR, as every element sits in one slot at most
       if (srt_q.slots[s].valid) begin
-        srt_rec.words[srt_q.slots[s].elem[GroupIdxW-1:0]] =
+        srt_rec.words[srt_q.slots[s].elem[GroupIdxW-1:0]] |=
             srt_q.slots[s].addr[LineOffsetW-1:LineOffsetW-WordIdxW];
       end
       for (int t = 0; t < SorterWidth; t++) begin
