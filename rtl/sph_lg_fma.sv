@@ -26,8 +26,8 @@ module sph_lg_fma
   localparam int Bias = 2 ** (ExpW - 1) - 1;
   localparam int AbsW = ExpW + ManW;
 
-  // Multiplier slices
-  localparam int ChunkW = 12;
+  // Multiplier slices, sized so that one slice product and its carry chain fit the first stage
+  localparam int ChunkW = (Prec > 24) ? 9 : 8;
   localparam int Chunks = (Prec + ChunkW - 1) / ChunkW;
   localparam int SigPadW = Chunks * ChunkW;
   localparam int PartW = 2 * ChunkW;
@@ -364,78 +364,67 @@ module sph_lg_fma
     end
   end
 
-  logic [SumW-1:0] total0_q3;
-  logic [SumW-1:0] total1_q3;
-  logic [AddChunks-2:0] cout0_q3;
-  logic [AddChunks-2:0] cout1_q3;
+  // Resolve the carry into each slice for the sum (carry-in 0) and the sum plus one (carry-in 1)
+  logic [AddChunks-1:0] cin_low_s3;
+  logic [AddChunks-1:0] cin_high_s3;
+
+  assign cin_low_s3[0]  = 1'b0;
+  assign cin_high_s3[0] = 1'b1;
+
+  for (genvar k = 0; k < AddChunks - 1; k++) begin : g_carry
+    assign cin_low_s3[k+1]  = cin_low_s3[k] ? cout1_s3[k] : cout0_s3[k];
+    assign cin_high_s3[k+1] = cin_high_s3[k] ? cout1_s3[k] : cout0_s3[k];
+  end
+
+  logic [SumMagW-1:0] total0_q3;
+  logic [SumMagW-1:0] total1_q3;
+  logic top0_q3;
+  logic top1_q3;
+  logic [AddChunks-1:0] cin_low_q3;
+  logic [AddChunks-1:0] cin_high_q3;
   logic addend_sticky_q3;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[1]) begin
-      total0_q3 <= total0_s3;
-      total1_q3 <= total1_s3;
-      cout0_q3 <= cout0_s3;
-      cout1_q3 <= cout1_s3;
+      total0_q3 <= total0_s3[SumMagW-1:0];
+      total1_q3 <= total1_s3[SumMagW-1:0];
+      top0_q3 <= total0_s3[SumW-1];
+      top1_q3 <= total1_s3[SumW-1];
+      cin_low_q3 <= cin_low_s3;
+      cin_high_q3 <= cin_high_s3;
       addend_sticky_q3 <= addend_sticky_q2;
     end
   end
 
-  // Stage 4: select the sum, take its magnitude, count leading zeros
-
-  // Select slices for the sum (carry-in 0) and the sum plus one (carry-in 1)
-  logic [AddChunks-1:0] cin_low_s4;
-  logic [AddChunks-1:0] cin_high_s4;
-  logic [SumW-1:0] sum_low_s4;
-  logic [SumW-1:0] sum_high_s4;
-
-  assign cin_low_s4[0]  = 1'b0;
-  assign cin_high_s4[0] = 1'b1;
-
-  for (genvar k = 0; k < AddChunks; k++) begin : g_select
-    localparam int Lo = k * AddW;
-    localparam int W = (SumW - Lo < AddW) ? SumW - Lo : AddW;
-
-    assign sum_low_s4[Lo+:W]  = cin_low_s4[k] ? total1_q3[Lo+:W] : total0_q3[Lo+:W];
-    assign sum_high_s4[Lo+:W] = cin_high_s4[k] ? total1_q3[Lo+:W] : total0_q3[Lo+:W];
-
-    if (k < AddChunks - 1) begin : g_carry
-      assign cin_low_s4[k+1]  = cin_low_s4[k] ? cout1_q3[k] : cout0_q3[k];
-      assign cin_high_s4[k+1] = cin_high_s4[k] ? cout1_q3[k] : cout0_q3[k];
-    end
-  end
+  // Stage 4: take the magnitude, count leading zeros
 
   // The sum plus one completes the two's complement of the addend, unless the
   // shifted-out addend bits were nonzero, where the plain sum is the floor.
   // A negative result is the complement of the plain sum.
   logic use_high_s4;
-  logic [SumW-1:0] picked_s4;
+  logic top_low_s4;
+  logic top_high_s4;
   logic negative_s4;
+  logic [AddChunks-1:0][1:0] pick_s4;
   logic [SumMagW-1:0] mag_s4;
   logic zero_s4;
 
   assign use_high_s4 = ctrl_q[2].eff_sub && !addend_sticky_q3;
-  assign picked_s4 = use_high_s4 ? sum_high_s4 : sum_low_s4;
-  assign negative_s4 = ctrl_q[2].eff_sub && picked_s4[SumW-1];
-  assign mag_s4 = negative_s4 ? ~sum_low_s4[SumMagW-1:0] : picked_s4[SumMagW-1:0];
+  assign top_low_s4  = cin_low_q3[AddChunks-1] ? top1_q3 : top0_q3;
+  assign top_high_s4 = cin_high_q3[AddChunks-1] ? top1_q3 : top0_q3;
+  assign negative_s4 = ctrl_q[2].eff_sub && (use_high_s4 ? top_high_s4 : top_low_s4);
+
+  // Pick each slice of the magnitude among total0, total1 and their complements
+  for (genvar k = 0; k < AddChunks; k++) begin : g_pick
+    logic take_total1;
+
+    assign take_total1 = (use_high_s4 && !negative_s4) ? cin_high_q3[k] : cin_low_q3[k];
+    assign pick_s4[k]  = {negative_s4, take_total1};
+  end
 
   // Count leading zeros slice by slice
-  // Each slice of the magnitude is one of four values (either carry-in, plain or inverted),
-  // all known from the stage 3 flops. Counting all four beside the carry selection leaves only
-  // a pick and a priority merge behind the sign, which keeps a 256-bit count tree off it.
-  function automatic logic [LzcW-1:0] slice_zeros(logic [AddW-1:0] bits, int width);
-    logic [LzcW-1:0] count;
-    logic found;
-    count = LzcW'(width);
-    found = 1'b0;
-    for (int i = AddW - 1; i >= 0; i--) begin
-      if ((i < width) && bits[i] && !found) begin
-        count = LzcW'(width - 1 - i);
-        found = 1'b1;
-      end
-    end
-    return count;
-  endfunction
-
+  // Each slice of the magnitude is one of four values, all known from the stage 3 flops.
+  // Counting all four beside the sign and the pick leaves only a priority merge behind them.
   logic [AddChunks-1:0] slice_nonzero_s4;
   logic [AddChunks-1:0][LzcW-1:0] slice_count_s4;
 
@@ -443,27 +432,34 @@ module sph_lg_fma
     localparam int Lo = k * AddW;
     localparam int MagW = (SumMagW - Lo < AddW) ? SumMagW - Lo : AddW;
     localparam int Above = SumMagW - Lo - MagW;
+    localparam int SliceLzcW = $clog2(MagW + 1);
 
-    logic [3:0][AddW-1:0] variant;
+    logic [3:0][MagW-1:0] variant;
     logic [3:0] variant_nonzero;
     logic [3:0][LzcW-1:0] variant_count;
-    logic take_total1;
-    logic [1:0] pick;
 
-    assign variant[0] = AddW'(total0_q3[Lo+:MagW]);
-    assign variant[1] = AddW'(total1_q3[Lo+:MagW]);
-    assign variant[2] = AddW'(~total0_q3[Lo+:MagW]);
-    assign variant[3] = AddW'(~total1_q3[Lo+:MagW]);
+    assign variant[0] = total0_q3[Lo+:MagW];
+    assign variant[1] = total1_q3[Lo+:MagW];
+    assign variant[2] = ~total0_q3[Lo+:MagW];
+    assign variant[3] = ~total1_q3[Lo+:MagW];
 
     for (genvar v = 0; v < 4; v++) begin : g_variant
-      assign variant_nonzero[v] = |variant[v][MagW-1:0];
-      assign variant_count[v]   = LzcW'(Above) + slice_zeros(variant[v], MagW);
+      logic [SliceLzcW-1:0] zeros;
+
+      sph_lzc #(
+          .Width(MagW)
+      ) u_lzc (
+          .bits_i (variant[v]),
+          .count_o(zeros)
+      );
+
+      assign variant_nonzero[v] = |variant[v];
+      assign variant_count[v]   = LzcW'(Above) + LzcW'(zeros);
     end
 
-    assign take_total1 = (use_high_s4 && !negative_s4) ? cin_high_s4[k] : cin_low_s4[k];
-    assign pick = {negative_s4, take_total1};
-    assign slice_nonzero_s4[k] = variant_nonzero[pick];
-    assign slice_count_s4[k] = variant_count[pick];
+    assign mag_s4[Lo+:MagW] = variant[pick_s4[k]];
+    assign slice_nonzero_s4[k] = variant_nonzero[pick_s4[k]];
+    assign slice_count_s4[k] = variant_count[pick_s4[k]];
   end
 
   // Take the count of the highest slice that holds a one
@@ -567,7 +563,14 @@ module sph_lg_fma
     endcase
   end
 
-  assign rounded_s6 = {exp_field_q5, frac_q5} + RoundW'(round_up_s6);
+  sph_incr #(
+      .Width(RoundW)
+  ) u_round (
+      .value_i({exp_field_q5, frac_q5}),
+      .carry_i(round_up_s6),
+      .sum_o  (rounded_s6)
+  );
+
   assign overflow_s6 = rounded_s6[RoundW-1-:ExpFieldW] >= ExpFieldW'(ExpOnes);
   assign tiny_s6 = (exp_field_q5 == '0) && !((&frac_q5) && round_bit_q5 && wide_round_up_s6);
   assign max_finite_s6 = {sign_q5, ExpOnes - ExpW'(1), {ManW{1'b1}}};

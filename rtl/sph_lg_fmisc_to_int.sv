@@ -32,10 +32,10 @@ module sph_lg_fmisc_to_int
     logic round_bit;
     logic sticky;
     logic sign;
+    logic increment;
     logic nan;
     logic too_large;
     logic signed_int;
-    logic [2:0] rm;
   } to_int_shift_t;
 
   typedef struct packed {
@@ -74,22 +74,41 @@ module sph_lg_fmisc_to_int
   logic [ExpW-1:0] shift_distance;
   logic [ShiftW-1:0] shift_amount;
   logic [2*Width-1:0] shift_wide;
+  logic round_bit_s1;
+  logic sticky_s1;
+  logic inexact_s1;
+  logic increment_s1;
   to_int_shift_t shift_s1;
 
   assign shift_distance = ExpW'(TopExp) - x_exp_adj;
   assign shift_amount = (shift_distance > ExpW'(Width + 1)) ? ShiftW'(Width + 1) :
       ShiftW'(shift_distance);
   assign shift_wide = {x_sig_top, {Width{1'b0}}} >> shift_amount;
+  assign round_bit_s1 = shift_wide[Width-1];
+  assign sticky_s1 = |shift_wide[Width-2:0];
+  assign inexact_s1 = round_bit_s1 || sticky_s1;
+
+  // Decide the rounding here, so the next stage starts its carry chain from a register
+  always_comb begin
+    case (rm_i)
+      RoundNearestEven: increment_s1 = round_bit_s1 && (sticky_s1 || shift_wide[Width]);
+      RoundToZero: increment_s1 = 1'b0;
+      RoundDown: increment_s1 = x_sign && inexact_s1;
+      RoundUp: increment_s1 = !x_sign && inexact_s1;
+      RoundNearestMax: increment_s1 = round_bit_s1;
+      default: increment_s1 = round_bit_s1 && (sticky_s1 || shift_wide[Width]);
+    endcase
+  end
 
   always_comb begin
     shift_s1.flipped = shift_wide[2*Width-1:Width] ^ {Width{x_sign}};
-    shift_s1.round_bit = shift_wide[Width-1];
-    shift_s1.sticky = |shift_wide[Width-2:0];
+    shift_s1.round_bit = round_bit_s1;
+    shift_s1.sticky = sticky_s1;
     shift_s1.sign = x_sign;
+    shift_s1.increment = increment_s1;
     shift_s1.nan = (x_exp == ExpOnes) && (x_frac != '0);
     shift_s1.too_large = x_exp > ExpW'(TopExp);
     shift_s1.signed_int = signed_i;
-    shift_s1.rm = rm_i;
   end
 
   to_int_shift_t shift_q;
@@ -98,25 +117,14 @@ module sph_lg_fmisc_to_int
     if (in_valid_i) shift_q <= shift_s1;
   end
 
-  // Undo the sign flip for the rounding and range checks
+  // Undo the sign flip for the range checks
   logic [Width-1:0] whole;
   logic inexact;
   logic increment;
 
-  assign whole   = shift_q.flipped ^ {Width{shift_q.sign}};
-
+  assign whole = shift_q.flipped ^ {Width{shift_q.sign}};
   assign inexact = shift_q.round_bit || shift_q.sticky;
-
-  always_comb begin
-    case (shift_q.rm)
-      RoundNearestEven: increment = shift_q.round_bit && (shift_q.sticky || whole[0]);
-      RoundToZero: increment = 1'b0;
-      RoundDown: increment = shift_q.sign && inexact;
-      RoundUp: increment = !shift_q.sign && inexact;
-      RoundNearestMax: increment = shift_q.round_bit;
-      default: increment = shift_q.round_bit && (shift_q.sticky || whole[0]);
-    endcase
-  end
+  assign increment = shift_q.increment;
 
   // Check the range before the increment, so the stage holds one carry chain
   logic whole_top;
@@ -140,16 +148,22 @@ module sph_lg_fmisc_to_int
   end
 
   // Round and negate with one incrementer
-  //
-  // The incremented value is formed before the rounding decision is known, and the decision only
-  // picks between the two. This keeps the late rounding mode and sign off the carry chain.
-  logic [Width-1:0] flipped_plus_one;
+  logic bump;
+  logic [Width-1:0] rounded;
   to_int_round_t round_s2;
 
-  assign flipped_plus_one = shift_q.flipped + Width'(1);
+  assign bump = shift_q.sign ^ increment;
+
+  sph_incr #(
+      .Width(Width)
+  ) u_round (
+      .value_i(shift_q.flipped),
+      .carry_i(bump),
+      .sum_o  (rounded)
+  );
 
   always_comb begin
-    round_s2.sum = (shift_q.sign ^ increment) ? flipped_plus_one : shift_q.flipped;
+    round_s2.sum = rounded;
     round_s2.invalid = shift_q.nan || overflow;
     round_s2.inexact = inexact;
     round_s2.saturate_low = shift_q.sign && !shift_q.nan;

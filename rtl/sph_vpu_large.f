@@ -20,6 +20,8 @@ rtl/sph_rs_quota.sv
 rtl/sph_rs_bank.sv
 rtl/sph_ram_1r1w.sv
 rtl/sph_lg_pkg.sv
+rtl/sph_lzc.sv
+rtl/sph_incr.sv
 rtl/sph_lg_fma.sv
 rtl/sph_lg_fpu.sv
 rtl/sph_lg_fmisc_to_int.sv

@@ -1,5 +1,7 @@
 rtl/sph_pkg.sv
 rtl/sph_lg_pkg.sv
+rtl/sph_lzc.sv
+rtl/sph_incr.sv
 rtl/sph_lg_fma.sv
 rtl/sph_lg_fpu.sv
 rtl/sph_lg_fmisc_elem.sv
