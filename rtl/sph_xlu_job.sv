@@ -87,20 +87,35 @@ module sph_xlu_job
   assign head_valid = (job_count_q != '0);
 
   // Keep a copy of the queue head in its own register to take the pointer mux off the steps
+  job_t head_next;
+  logic take_next;
+
+  assign head_next = job_q[job_rd_ptr_q+1'b1];
+  assign take_next = pop && (job_count_q > JobCountW'(1));
   assign head_load = pop || (push_i && (job_count_q == '0));
-  assign head_d = (pop && (job_count_q > JobCountW'(1))) ? job_q[job_rd_ptr_q+1'b1] : issue_job_i;
+  assign head_d = take_next ? head_next : issue_job_i;
 
   always_ff @(posedge clk_i) begin
     if (head_load) head_q <= head_d;
   end
 
   // Find the body of each row as the head loads, so that the steps only apply the mask
+  //
+  // Both candidates are compared before the pop is known, because the pop follows the read
+  // grant, which is settled late in the cycle.
   logic [RowsPerReg-1:0][RowHalves-1:0] body_q;
+  logic [RowsPerReg-1:0][RowHalves-1:0] body_next;
+  logic [RowsPerReg-1:0][RowHalves-1:0] body_issue;
+
+  always_comb begin
+    for (int r = 0; r < RowsPerReg; r++) begin
+      body_next[r]  = body_halves(head_next, row_t'(r));
+      body_issue[r] = body_halves(issue_job_i, row_t'(r));
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    if (head_load) begin
-      for (int r = 0; r < RowsPerReg; r++) body_q[r] <= body_halves(head_d, row_t'(r));
-    end
+    if (head_load) body_q <= take_next ? body_next : body_issue;
   end
 
   for (genvar r = 0; r < RowsPerReg; r++) begin : g_active
@@ -194,7 +209,29 @@ module sph_xlu_job
   end
 
   // Read only rows that are ready in every lane group
-  assign rows_ready = all_ready_i[preg_o][row_o];
+  //
+  // Each candidate register is looked up before the step picks one, so that the step decode
+  // and the register mux do not sit in front of the wide ready lookup.
+  logic ready_src;
+  logic ready_mask;
+  logic ready_init;
+  logic ready_gather;
+  logic ready_old;
+
+  assign ready_src = all_ready_i[head_q.vs2][row_t'(step-StepW'(StepSrc))];
+  assign ready_mask = (head_q.op == OpCompress) ? all_ready_i[head_q.vs1][0] :
+      all_ready_i[head_q.v0][0];
+  assign ready_init = all_ready_i[head_q.vs1][0];
+  assign ready_gather = all_ready_i[gather_preg_i][gather_row_i];
+  assign ready_old = all_ready_i[head_q.old_vd][row_t'(step-StepW'(StepOld))];
+
+  always_comb begin
+    if (step == StepW'(StepMask)) rows_ready = ready_mask;
+    else if (step == StepW'(StepInit)) rows_ready = ready_init;
+    else if (step == StepW'(StepGather)) rows_ready = ready_gather;
+    else if (step >= StepW'(StepOld)) rows_ready = ready_old;
+    else rows_ready = ready_src;
+  end
   assign dest_ready = &all_ready_i[head_q.vd];
 
   // An ordered sum reads its next row once the last one is consumed
@@ -237,7 +274,13 @@ module sph_xlu_job
     end
   end
 
-  assign pop = step_done && (step == StepW'(StepFinish));
+  // Pop without the read grant, which the finish step never waits for, to keep the grant off
+  // the enables of the head registers
+  logic finish_done;
+
+  assign finish_done = tree_handed ? (!tags_held_i && !report_valid_o) :
+      (!busy_i && !(reports && report_valid_o));
+  assign pop = head_valid && !flush_i && (step == StepW'(StepFinish)) && finish_done;
   assign cmp_clear_o = pop && (head_q.kind == JobCompare) && head_q.last;
 
   always_comb begin
