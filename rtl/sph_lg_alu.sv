@@ -103,8 +103,14 @@ module sph_lg_alu
     // Split the carry chain at SEW 32
     assign low_sum = {1'b0, lhs[HalfW-1:0]} + {1'b0, rhs[HalfW-1:0]} + (HalfW + 1)'(carry_in);
     assign high_carry_in = sew64_i ? low_sum[HalfW] : carry_in;
-    assign high_sum = {1'b0, lhs[WordW-1:HalfW]} + {1'b0, rhs[WordW-1:HalfW]} +
-        (HalfW + 1)'(high_carry_in);
+
+    // Add the upper half for both carries, so the lower carry only selects
+    logic [HalfW:0] high_sum0;
+    logic [HalfW:0] high_sum1;
+
+    assign high_sum0 = {1'b0, lhs[WordW-1:HalfW]} + {1'b0, rhs[WordW-1:HalfW]};
+    assign high_sum1 = {1'b0, lhs[WordW-1:HalfW]} + {1'b0, rhs[WordW-1:HalfW]} + (HalfW + 1)'(1);
+    assign high_sum = high_carry_in ? high_sum1 : high_sum0;
     assign sum = {high_sum[HalfW-1:0], low_sum[HalfW-1:0]};
 
     // Pick min or max per element from the carry out
