@@ -1320,15 +1320,17 @@ cycle while a store transfer reads and a load writes the same slice.
 
 The FMA pipe is six stages deep from its input register. The operation is
 mapped onto ``a x b + c`` in the read data stage, so the first stage holds
-only the 12 x 12 partial products and the exponent difference, and the
-second stage reduces them with the aligned addend to two rows. The third
-stage adds the two rows in slices of 32 bits with carry-in 0 and 1, and the
-fourth selects the slices. The fourth stage also counts the leading zeros of
-the magnitude. It counts them in every slice for both carry-ins and for the
-complement beside the selection, and then only picks each slice's count and
-takes the highest slice that holds a one. The fifth stage normalizes and the
-sixth rounds. Every stage thus holds at most one short carry chain or one
-small multiply.
+only the 9 x 9 partial products (8 x 8 at FP32) and the exponent difference,
+and the second stage reduces them with the aligned addend to two rows. The
+third stage adds the two rows in slices of 32 bits with carry-in 0 and 1 and
+resolves the carry into each slice for both. The fourth stage takes the sign
+of the sum from the top slice, counts the leading zeros of the four values
+of every slice (either carry-in, plain or complemented) in parallel with a
+tree counter (``sph_lzc``), picks the magnitude and each slice's count, and
+takes the count of the highest slice that holds a one. The fifth stage
+normalizes and the sixth rounds. Every stage thus holds at most one short
+carry chain or one small multiply. The FP reduction nodes of the XLU use the
+same FMA.
 
 Every stage, slot and intake register carries its step's context and
 epoch. A flush drops the flushed context's steps only, and the lane group

@@ -48,9 +48,10 @@ runs hit the 300 s wall-clock limit of that run while every core was loaded,
 which counts as no kill, so the limit is now 1,800 s; those rows were killed
 in the previous landing's run. A row whose mutant
 survives its test and has no killing test yet is listed in
-``dv/tests/known_issues.txt`` with its id and does not fail CI. Two rows of the
-lane group's FMA left the table because their lines are gone (the leading-zero
-count was rebuilt).
+``dv/tests/known_issues.txt`` with its id and does not fail CI. Four rows of the
+lane group's FMA left the table because their lines are gone, two when the
+leading-zero count was rebuilt and two (M20 and M29) when the carry selection
+moved into the third stage.
 
 Throughput, fairness, isolation and coalescing
 ----------------------------------------------
@@ -175,13 +176,22 @@ release's RTL where a run finished:
      - +260
      - one compare-exchange layer
      - ``make synth-unit-sph_isc``
+   * - ``sph_lane_group``
+     - -12
+     - ALU write-back row, from the operation of the ALU step
+     - ``make synth-unit-sph_lane_group``
    * - ``sph_xlu``
-     - -136
-     - gather phase register, from the job head
+     - -108
+     - compress walk offset of the gather, from a job head through the read
+       grant
      - ``make synth-unit-sph_xlu``
 
-The unit runs above are from before the FP reduction tree and the copy slot
-were merged, apart from ``sph_issue``, which includes the copy slot.
+The runs of ``sph_ctu`` and ``sph_isc`` are from before the FP reduction
+tree and the copy slot were merged, and the run of ``sph_issue`` is from
+before the tree only. The runs of ``sph_lane_group`` and ``sph_xlu`` are from this
+release's RTL. Before the FMA was rebalanced, they missed by
+99 ps and 412 ps, at the FMA's leading-zero count and at the magnitude
+selected in the fourth FMA stage of a reduction tree node.
 
 The whole large build (``make synth``) was synthesized on this release's RTL
 on an otherwise idle host, in about 12 minutes (4,071,055 cells, 693,654 um2
