@@ -121,6 +121,7 @@ module sph_xlu
   logic [NumCtx-1:0] gather_start;
   logic [NumCtx-1:0] gather_clear;
   logic [NumCtx-1:0] gather_want;
+  logic [NumCtx-1:0] gather_ready;
   logic [NumCtx-1:0] gather_grant;
   logic [NumCtx-1:0] gather_done;
   preg_t [NumCtx-1:0] gather_preg;
@@ -184,6 +185,7 @@ module sph_xlu
         .cmp_clear_o(cmp_clear[c]),
         .fsum_finish_o(fsum_finish[c]),
         .gather_want_i(gather_want[c]),
+        .gather_ready_i(gather_ready[c]),
         .gather_done_i(gather_done[c]),
         .gather_preg_i(gather_preg[c]),
         .gather_row_i(gather_row[c]),
@@ -541,7 +543,9 @@ module sph_xlu
       .old_i         (head_old),
       .table_i       (gather_table_q),
       .active_i      (head_active),
+      .all_ready_i   (all_ready),
       .want_o        (gather_want),
+      .ready_o       (gather_ready),
       .preg_o        (gather_preg),
       .row_o         (gather_row),
       .use_o         (gather_use),

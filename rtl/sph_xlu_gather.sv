@@ -27,16 +27,18 @@ module sph_xlu_gather
     input logic  [NumCtx-1:0][     3:0][RowHalves-1:0] active_i,
 
     // Reads, granted by the unit's arbiter
-    output logic  [NumCtx-1:0]                  want_o,
-    output preg_t [NumCtx-1:0]                  preg_o,
-    output row_t  [NumCtx-1:0]                  row_o,
-    output logic  [NumCtx-1:0][            1:0] use_o,
-    output logic  [NumCtx-1:0][            4:0] src_o,
-    output logic  [NumCtx-1:0][  RowHalves-1:0] halves_o,
-    output logic  [NumCtx-1:0][RankOffsetW-1:0] offset_o,
-    input  logic  [NumCtx-1:0]                  grant_i,
-    input  logic  [NumCtx-1:0]                  reads_held_i,
-    output logic  [NumCtx-1:0]                  done_o,
+    input  logic  [NumPregs-1:0][ RowsPerReg-1:0] all_ready_i,
+    output logic  [  NumCtx-1:0]                  want_o,
+    output logic  [  NumCtx-1:0]                  ready_o,
+    output preg_t [  NumCtx-1:0]                  preg_o,
+    output row_t  [  NumCtx-1:0]                  row_o,
+    output logic  [  NumCtx-1:0][            1:0] use_o,
+    output logic  [  NumCtx-1:0][            4:0] src_o,
+    output logic  [  NumCtx-1:0][  RowHalves-1:0] halves_o,
+    output logic  [  NumCtx-1:0][RankOffsetW-1:0] offset_o,
+    input  logic  [  NumCtx-1:0]                  grant_i,
+    input  logic  [  NumCtx-1:0]                  reads_held_i,
+    output logic  [  NumCtx-1:0]                  done_o,
 
     // Returned rows, as they arrive and a cycle later with their tags
     input  logic                   in_valid_i,
@@ -338,32 +340,48 @@ module sph_xlu_gather
         '0, 1'b1, scalar_i[c], sew64_i[c], count_i[c], active_i[c][row_q[c]]
     );
 
+    // Look up whether each candidate row is ready before the phase picks one, so that the
+    // phase and the register mux do not sit in front of the wide ready lookup
+    logic ready_index;
+    logic ready_walk;
+    logic ready_next;
+    logic ready_old;
+
+    assign ready_index = all_ready_i[vs1_i[c]][row_q[c]];
+    assign ready_walk  = all_ready_i[table_i[c][walk_row_q[c][SrcW-1:2]]][walk_row_q[c][1:0]];
+    assign ready_next  = all_ready_i[table_i[c][next_src[SrcW-1:2]]][next_src[1:0]];
+    assign ready_old   = all_ready_i[old_i[c]][row_q[c]];
+
     // Ask for the next read of the phase
     always_comb begin
-      want_o[c] = 1'b0;
-      preg_o[c] = vs1_i[c];
-      row_o[c]  = row_q[c];
-      use_o[c]  = UseIndex;
-      src_o[c]  = next_src;
+      want_o[c]  = 1'b0;
+      preg_o[c]  = vs1_i[c];
+      row_o[c]   = row_q[c];
+      ready_o[c] = ready_index;
+      use_o[c]   = UseIndex;
+      src_o[c]   = next_src;
       unique case (phase_q[c])
         PhaseIndex: want_o[c] = start_i[c] && !by_scalar_i[c] && !compress_i[c];
         PhaseSource: begin
           if (compress_i[c]) begin
-            want_o[c] = walk_fresh_q && !walk_stop && !walk_skip;
-            preg_o[c] = table_i[c][walk_row_q[c][SrcW-1:2]];
-            row_o[c]  = walk_row_q[c][1:0];
-            src_o[c]  = walk_row_q[c][SrcW-1:0];
+            want_o[c]  = walk_fresh_q && !walk_stop && !walk_skip;
+            preg_o[c]  = table_i[c][walk_row_q[c][SrcW-1:2]];
+            row_o[c]   = walk_row_q[c][1:0];
+            ready_o[c] = ready_walk;
+            src_o[c]   = walk_row_q[c][SrcW-1:0];
           end else begin
-            want_o[c] = (needed_q[c] != '0);
-            preg_o[c] = table_i[c][next_src[SrcW-1:2]];
-            row_o[c]  = next_src[1:0];
+            want_o[c]  = (needed_q[c] != '0);
+            preg_o[c]  = table_i[c][next_src[SrcW-1:2]];
+            row_o[c]   = next_src[1:0];
+            ready_o[c] = ready_next;
           end
           use_o[c] = UseSource;
         end
         PhaseOld: begin
-          want_o[c] = 1'b1;
-          preg_o[c] = old_i[c];
-          use_o[c]  = UseOld;
+          want_o[c]  = 1'b1;
+          preg_o[c]  = old_i[c];
+          ready_o[c] = ready_old;
+          use_o[c]   = UseOld;
         end
         default: ;
       endcase

@@ -38,6 +38,7 @@ module sph_xlu_job
 
     // Gather
     input  logic        gather_want_i,
+    input  logic        gather_ready_i,
     input  logic        gather_done_i,
     input  preg_t       gather_preg_i,
     input  row_t        gather_row_i,
@@ -222,7 +223,7 @@ module sph_xlu_job
   assign ready_mask = (head_q.op == OpCompress) ? all_ready_i[head_q.vs1][0] :
       all_ready_i[head_q.v0][0];
   assign ready_init = all_ready_i[head_q.vs1][0];
-  assign ready_gather = all_ready_i[gather_preg_i][gather_row_i];
+  assign ready_gather = gather_ready_i;
   assign ready_old = all_ready_i[head_q.old_vd][row_t'(step-StepW'(StepOld))];
 
   always_comb begin
