@@ -181,9 +181,8 @@ release's RTL where a run finished:
      - ALU write-back row, from the operation of the ALU step
      - ``make synth-unit-sph_lane_group``
    * - ``sph_xlu``
-     - -108
-     - compress walk offset of the gather, from a job head through the read
-       grant
+     - -26
+     - one level of the integer reduction tree, from the level before
      - ``make synth-unit-sph_xlu``
 
 The runs of ``sph_ctu`` and ``sph_isc`` are from before the FP reduction
