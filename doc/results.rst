@@ -48,9 +48,10 @@ runs hit the 300 s wall-clock limit of that run while every core was loaded,
 which counts as no kill, so the limit is now 1,800 s; those rows were killed
 in the previous landing's run. A row whose mutant
 survives its test and has no killing test yet is listed in
-``dv/tests/known_issues.txt`` with its id and does not fail CI. Two rows of the
-lane group's FMA left the table because their lines are gone (the leading-zero
-count was rebuilt).
+``dv/tests/known_issues.txt`` with its id and does not fail CI. Four rows of the
+lane group's FMA left the table because their lines are gone, two when the
+leading-zero count was rebuilt and two (M20 and M29) when the carry selection
+moved into the third stage.
 
 Throughput, fairness, isolation and coalescing
 ----------------------------------------------
@@ -195,14 +196,29 @@ release's RTL where a run finished:
      - +262
      - the APB error flag, from the APB request
      - ``make synth-unit-sph_cfg``
+   * - ``sph_lane_group``
+     - -12
+     - ALU write-back row, from the operation of the ALU step
+     - ``make synth-unit-sph_lane_group``
+   * - ``sph_lsq``
+     - -661
+     - the store data buffer's RAM read address, from the drain's capture
+       offset
+     - ``make synth-unit-sph_lsq``
    * - ``sph_xlu``
-     - -136
-     - gather phase register, from the job head
+     - -26
+     - one level of the integer reduction tree, from the level before
      - ``make synth-unit-sph_xlu``
 
-The runs of ``sph_ctu`` and ``sph_xlu`` are from before the FP reduction tree
-and the copy slot were merged. The other four are on this release's RTL,
-after the timing changes described below.
+The run of ``sph_ctu`` is from before the FP reduction tree and the copy
+slot were merged. The others are on this release's RTL, after the timing
+changes of each unit. Before those changes, run alone, the lane group
+missed by 99 ps at the FMA's leading-zero count, the cross-lane unit by
+412 ps in the fourth FMA stage of a reduction tree node, and the LSQ by
+1,022 ps from the drain's line poster into its group load. A run alone
+gives each input 500 ps of input delay, which paths from the flush, epoch
+and configuration inputs cannot meet, while in the whole build they start
+at a register.
 
 The whole large build (``make synth``) was synthesized on this release's RTL
 on an otherwise idle host, in about 12 minutes (4,071,055 cells, 693,654 um2
