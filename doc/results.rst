@@ -221,10 +221,11 @@ and configuration inputs cannot meet, while in the whole build they start
 at a register.
 
 The whole large build (``make synth``) was synthesized on this release's RTL
-on an otherwise idle host, in about 12 minutes (4,071,055 cells, 693,654 um2
-before layout). It misses 400 MHz in every unit but the CTU. Synthesis
-reported that the clock was out of reach and aimed at what it could reach,
-so every figure but the worst can be pessimistic by up to the worst miss.
+in about 12 minutes while the machine ran other jobs (4,108,489 cells,
+698,690 um2 before layout). It misses 400 MHz in every unit but the CTU and
+the configuration block. Synthesis reported that the clock was out of reach
+and aimed at what it could reach, so every figure but the worst can be
+pessimistic by up to the worst miss.
 
 .. list-table::
    :header-rows: 1
@@ -233,49 +234,37 @@ so every figure but the worst can be pessimistic by up to the worst miss.
      - Worst setup slack (ps)
      - Worst endpoint and its start
    * - ``sph_lsq``
-     - -936
-     - the read port's order candidate, from the other port's line read
-   * - ``sph_xlu``
-     - -723
-     - the fold adder's leading-zero count of the FP reduction tree
-   * - ``sph_lane_group``
-     - -623
-     - the FMA's leading-zero count
+     - -840
+     - the read port's line RAM write enable, from the AXI R channel
    * - ``sph_rs_bank``
-     - -477
-     - the load row register, from an entry's row state
-   * - ``sph_issue``
-     - -470
-     - the instruction queue count, from the store data buffer's context
+     - -301
+     - the transfer row register, from an entry's state
    * - ``sph_isc``
-     - -245
-     - the sorter input, from the drain's line poster
+     - -265
+     - the sorter's input register, from the drain's line poster
+   * - ``sph_lane_group``
+     - -261
+     - the ALU write-back row, from the ALU step's operation
+   * - ``sph_xlu``
+     - -211
+     - the FP misc result of the fold unit, from its chain slot
+   * - ``sph_issue``
+     - -114
+     - rename's store data wait flag, from the store data buffer's context
    * - ``sph_cfg``
-     - -49
+     - +383
      - the APB error flag, from the APB request
    * - ``sph_ctu``
-     - +403
+     - +423
      - ROB full, from the head pointer
 
-The next worst paths run from the lane group's flush stage into the sorted
-group RAM's bypass flag (-906 ps), from the sorter's output into the group
-RAM's write data (-834 ps) and from the store data buffer's check read into
-its RAM bypass (-808 ps). Many of the worst paths cross a unit boundary
-without a register, so the unit-alone runs do not show them. None of these
-three paths was mended in this release.
-
-After that run, four of the paths in the table were mended in the RTL, and
-the whole build has not been synthesized again. Rename takes the LSQ's store
-data credit from a register. The sorter takes its input into a register with
-a skid register behind it, so its ready comes from flops and a group takes
-one cycle longer to pass. The RS bank compares a load row's byte bounds for
-each context's candidate beside the select. The configuration block checks
-a written minimum against room worked out from the stored settings. Two
-paths that cross a unit boundary without a register remain, because mending
-either needs a change to what passes between the units. These are the RS
-banks' ready, which is worked out from the micro-op in the dispatch stage and
-read by rename's arbitration in the same cycle, and decode's descriptor
-valid, which runs from the issue channel into the LSQ's memory-order queue.
+The next worst paths are all in the LSQ: from the sorted group register into
+the group RAM's write data (-614 ps), from the group fetch context into the
+group RAM's read address (-601 ps), and from the configuration registers into
+the read ports' tracker fields (-489 ps). The AXI R path has the SDC's input
+delay in front of a 28-cell beat-map lookup. The previous release's run gave
+-936 ps worst (LSQ), and -723, -623, -477 and -470 ps in the cross-lane unit,
+the lane group, the RS bank and issue.
 
 Layout
 ------
