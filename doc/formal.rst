@@ -137,7 +137,7 @@ measured.
      - Sorter, small build, three sort keys
      - Valid slots come first, in ascending (address, element) order
      - BMC, bitwuzla
-     - Depth 17, passed in 79 s in a run of this task alone
+     - Depth 16, not finished in 248 s
    * - ``sph_ctu_rob``
      - Reorder buffer, small build, one context
      - Micro-ops commit in allocation order, and nothing allocated before a
