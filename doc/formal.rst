@@ -381,8 +381,8 @@ Not proved
   keeps the element count and the context at every layer in simulation, and
   ``a_group_elements`` in ``formal/sph_isc_props.sv`` compares every output
   group with its input group.
-* Sorter order is bounded to depth 17, so it covers the groups that reach
-  the output within 17 cycles of reset. The sorter is 14 stages deep.
+* Sorter order is bounded to depth 16, so it covers the groups that reach
+  the output within 16 cycles of reset. The sorter is 13 stages deep.
 * Sorter ``dup_drop`` (the last element wins on a duplicate store address),
   ``min_addr`` and ``max_addr`` are checked only in simulation by the bound
   checker.

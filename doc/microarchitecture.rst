@@ -1269,21 +1269,13 @@ slot of every 64-byte line, and its ``line_members`` has one bit per slot of
 that line. For a store group, a slot whose address equals a later slot's
 address and whose element number is lower has ``dup_drop`` set and is left
 out of ``line_members``. ``min_addr`` and ``max_addr`` are the lowest and
-highest valid addresses. A group never mixes contexts.
-
-The sorter's ready comes from flops. It is low in reset and in the first
-cycle after it, and afterwards it is high in every cycle in which the skid
-register is empty. A group is taken into the input register. If the first
-stage cannot take it in the next cycle, because the output waits, it moves
-to the skid register and ready goes low until the first stage has taken it.
-The first stage takes the skid register ahead of the input register, so
-groups keep their order and the sorter still takes one group a cycle while
-its output is free. While the output is free, a group leaves 14 cycles
-after the intake (the input register, the first stage, 10 sort layers, the
-merge stage and the output register).
-A flush drops the flushed context's load groups in every stage, the input
-and skid registers included, but never a store group, because a store group
-belongs to a committed store.
+highest valid addresses. A group never mixes contexts. The sorter's ready
+is low in reset and in the first cycle after it, and high in every later
+cycle in which its output is free. The output leaves 13 cycles after the
+intake (the input register, 10 sort layers, the merge stage and the output
+register). A flush
+drops the flushed context's load groups in every stage, but never a store
+group, because a store group belongs to a committed store.
 
 The LSQ registers a load group as it leaves the sorter and writes it into the
 load buffer in the next cycle, so a group waits one cycle between the sorter

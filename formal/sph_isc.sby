@@ -6,7 +6,7 @@ order
 prove: mode prove
 prove: depth 1
 order: mode bmc
-order: depth 17
+order: depth 16
 
 [engines]
 smtbmc bitwuzla

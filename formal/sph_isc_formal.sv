@@ -72,21 +72,6 @@ module sph_isc_formal
   logic [7:0] expect_tag_q;
   logic expect_eew64_q;
   logic last_live;
-  logic shadow_in_valid_q;
-  ctx_t shadow_in_ctx_q;
-  epoch_t shadow_in_epoch_q;
-  logic shadow_in_store_q;
-  logic shadow_in_picked_q;
-  logic shadow_skid_valid_q;
-  ctx_t shadow_skid_ctx_q;
-  epoch_t shadow_skid_epoch_q;
-  logic shadow_skid_store_q;
-  logic shadow_skid_picked_q;
-  logic shadow_ready;
-  logic shadow_advance;
-  logic skid_take;
-  logic in_drop;
-  logic skid_drop;
 
   always_comb begin
     flushed = '0;
@@ -96,69 +81,17 @@ module sph_isc_formal
   // Store groups belong to committed stores and outlive a flush of their context
   assign accept = lsq_isc_valid_i && isc_lsq_ready && !(flushed[lsq_isc_i.ctx] && !lsq_isc_i.store);
 
-  // Model the input and skid registers ahead of the stages
-  assign shadow_ready = u_dut.run_q && !shadow_skid_valid_q;
-  assign shadow_advance = u_dut.run_q && (!last_live || lsq_isc_ready_i);
-  assign skid_take = shadow_ready && shadow_in_valid_q && !shadow_advance;
-  assign in_drop = flushed[shadow_in_ctx_q] && !shadow_in_store_q;
-  assign skid_drop = flushed[shadow_skid_ctx_q] && !shadow_skid_store_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      shadow_in_valid_q <= 1'b0;
-      shadow_in_picked_q <= 1'b0;
-      shadow_skid_valid_q <= 1'b0;
-      shadow_skid_picked_q <= 1'b0;
-      picked_any_q <= 1'b0;
-    end else begin
-      if (shadow_ready) begin
-        shadow_in_valid_q  <= accept;
-        shadow_in_ctx_q    <= lsq_isc_i.ctx;
-        shadow_in_epoch_q  <= lsq_isc_i.epoch;
-        shadow_in_store_q  <= lsq_isc_i.store;
-        shadow_in_picked_q <= accept && pick_i && !picked_any_q;
-        if (accept && pick_i && !picked_any_q) begin
-          picked_any_q   <= 1'b1;
-          expect_store_q <= lsq_isc_i.store;
-          expect_tag_q   <= lsq_isc_i.tag;
-          expect_eew64_q <= lsq_isc_i.eew64;
-        end
-      end else begin
-        shadow_in_valid_q <= shadow_in_valid_q && !in_drop;
-      end
-      if (skid_take) begin
-        shadow_skid_valid_q  <= !in_drop;
-        shadow_skid_ctx_q    <= shadow_in_ctx_q;
-        shadow_skid_epoch_q  <= shadow_in_epoch_q;
-        shadow_skid_store_q  <= shadow_in_store_q;
-        shadow_skid_picked_q <= shadow_in_picked_q;
-      end else if (shadow_advance) begin
-        shadow_skid_valid_q  <= 1'b0;
-        shadow_skid_picked_q <= 1'b0;
-      end else begin
-        shadow_skid_valid_q <= shadow_skid_valid_q && !skid_drop;
-      end
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       shadow_valid_q  <= '0;
       shadow_picked_q <= '0;
-    end else if (shadow_advance) begin
-      if (shadow_skid_valid_q) begin
-        shadow_valid_q[0]  <= !skid_drop;
-        shadow_ctx_q[0]    <= shadow_skid_ctx_q;
-        shadow_epoch_q[0]  <= shadow_skid_epoch_q;
-        shadow_store_q[0]  <= shadow_skid_store_q;
-        shadow_picked_q[0] <= shadow_skid_picked_q;
-      end else begin
-        shadow_valid_q[0]  <= shadow_in_valid_q && !in_drop;
-        shadow_ctx_q[0]    <= shadow_in_ctx_q;
-        shadow_epoch_q[0]  <= shadow_in_epoch_q;
-        shadow_store_q[0]  <= shadow_in_store_q;
-        shadow_picked_q[0] <= shadow_in_picked_q;
-      end
+      picked_any_q    <= 1'b0;
+    end else if (isc_lsq_ready) begin
+      shadow_valid_q[0]  <= accept;
+      shadow_ctx_q[0]    <= lsq_isc_i.ctx;
+      shadow_epoch_q[0]  <= lsq_isc_i.epoch;
+      shadow_store_q[0]  <= lsq_isc_i.store;
+      shadow_picked_q[0] <= accept && pick_i && !picked_any_q;
       for (int s = 1; s < Stages; s++) begin
         shadow_valid_q[s] <= shadow_valid_q[s-1]
             && !(flushed[shadow_ctx_q[s-1]] && !shadow_store_q[s-1]);
@@ -166,6 +99,12 @@ module sph_isc_formal
         shadow_epoch_q[s] <= shadow_epoch_q[s-1];
         shadow_store_q[s] <= shadow_store_q[s-1];
         shadow_picked_q[s] <= shadow_picked_q[s-1];
+      end
+      if (accept && pick_i && !picked_any_q) begin
+        picked_any_q   <= 1'b1;
+        expect_store_q <= lsq_isc_i.store;
+        expect_tag_q   <= lsq_isc_i.tag;
+        expect_eew64_q <= lsq_isc_i.eew64;
       end
     end else begin
       for (int s = 0; s < Stages; s++) begin
@@ -239,32 +178,8 @@ module sph_isc_formal
   // Tie the model to every stage so that induction holds
   always_comb begin
     if (!ZeroOne && rst_ni) begin
-      assert (picked_any_q || ({shadow_picked_q, shadow_skid_picked_q, shadow_in_picked_q} == '0));
-      assert (($countones({shadow_picked_q, shadow_skid_picked_q, shadow_in_picked_q})) <= 1);
-      assert (isc_lsq_ready == shadow_ready);
-      assert (u_dut.advance == shadow_advance);
-      assert (u_dut.in_valid_q == shadow_in_valid_q);
-      assert (u_dut.skid_valid_q == shadow_skid_valid_q);
-      if (shadow_in_valid_q) begin
-        assert (u_dut.in_q.ctx == shadow_in_ctx_q);
-        assert (u_dut.in_q.epoch == shadow_in_epoch_q);
-        assert (u_dut.in_q.store == shadow_in_store_q);
-      end
-      if (shadow_in_picked_q) begin
-        assert (u_dut.in_q.store == expect_store_q);
-        assert (u_dut.in_q.tag == expect_tag_q);
-        assert (u_dut.in_q.eew64 == expect_eew64_q);
-      end
-      if (shadow_skid_valid_q) begin
-        assert (u_dut.skid_q.ctx == shadow_skid_ctx_q);
-        assert (u_dut.skid_q.epoch == shadow_skid_epoch_q);
-        assert (u_dut.skid_q.store == shadow_skid_store_q);
-      end
-      if (shadow_skid_picked_q) begin
-        assert (u_dut.skid_q.store == expect_store_q);
-        assert (u_dut.skid_q.tag == expect_tag_q);
-        assert (u_dut.skid_q.eew64 == expect_eew64_q);
-      end
+      assert (picked_any_q || (shadow_picked_q == '0));
+      assert ((shadow_picked_q & (shadow_picked_q - 1)) == '0);
       for (int s = 0; s <= Layers; s++) begin
         assert (u_dut.sort_valid_q[s] == shadow_valid_q[s]);
         if (shadow_valid_q[s]) begin

@@ -19,8 +19,7 @@ module sph_isc_props
     input logic    isc_lsq_ready_o,
 
     input logic     isc_lsq_valid_o,
-    input isc_out_t isc_lsq_o,
-    input logic     advance
+    input isc_out_t isc_lsq_o
 );
 
   localparam int SortLevels = $clog2(SorterWidth);
@@ -32,11 +31,6 @@ module sph_isc_props
   logic [NumCtx-1:0] flushed;
   logic accept;
   logic last_live;
-  logic in_valid_q;
-  isc_in_t in_group_q;
-  logic skid_valid_q;
-  isc_in_t skid_group_q;
-  logic skid_take;
   isc_in_t last_group;
 
   // Check that the slots hold exactly the group's valid elements
@@ -91,44 +85,12 @@ module sph_isc_props
   assign last_live = valid_q[Stages-1] &&
       (last_group.store || (last_group.epoch == ctu_all_epoch_i[last_group.ctx]));
 
-  // Follow every group through the input and skid registers
-  assign skid_take = isc_lsq_ready_o && in_valid_q && !advance;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_valid_q   <= 1'b0;
-      skid_valid_q <= 1'b0;
-    end else begin
-      if (isc_lsq_ready_o) begin
-        in_valid_q <= accept;
-      end else begin
-        in_valid_q <= in_valid_q && !(flushed[in_group_q.ctx] && !in_group_q.store);
-      end
-      if (skid_take) begin
-        skid_valid_q <= !(flushed[in_group_q.ctx] && !in_group_q.store);
-      end else if (advance) begin
-        skid_valid_q <= 1'b0;
-      end else begin
-        skid_valid_q <= skid_valid_q && !(flushed[skid_group_q.ctx] && !skid_group_q.store);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (isc_lsq_ready_o) in_group_q <= lsq_isc_i;
-    if (skid_take) skid_group_q <= in_group_q;
-  end
-
   // Follow every group through the stages
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
-    end else if (advance) begin
-      if (skid_valid_q) begin
-        valid_q[0] <= !(flushed[skid_group_q.ctx] && !skid_group_q.store);
-      end else begin
-        valid_q[0] <= in_valid_q && !(flushed[in_group_q.ctx] && !in_group_q.store);
-      end
+    end else if (isc_lsq_ready_o) begin
+      valid_q[0] <= accept;
       for (int s = 1; s < Stages; s++) begin
         valid_q[s] <= valid_q[s-1] && !(flushed[group_q[s-1].ctx] && !group_q[s-1].store);
       end
@@ -140,14 +102,12 @@ module sph_isc_props
   end
 
   always_ff @(posedge clk_i) begin
-    if (advance) begin
-      group_q[0] <= skid_valid_q ? skid_group_q : in_group_q;
+    if (isc_lsq_ready_o) begin
+      group_q[0] <= lsq_isc_i;
       for (int s = 1; s < Stages; s++) group_q[s] <= group_q[s-1];
     end
   end
 
-  a_ready_skid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) isc_lsq_ready_o |-> !skid_valid_q);
   a_group_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni) isc_lsq_valid_o == last_live);
   a_group_context :
@@ -175,8 +135,7 @@ bind sph_isc sph_isc_props u_isc_props (
     .lsq_isc_i      (lsq_isc_i),
     .isc_lsq_ready_o(isc_lsq_ready_o),
     .isc_lsq_valid_o(isc_lsq_valid_o),
-    .isc_lsq_o      (isc_lsq_o),
-    .advance        (advance)
+    .isc_lsq_o      (isc_lsq_o)
 );
 
 /* verilator lint_on SYNCASYNCNET */

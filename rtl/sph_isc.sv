@@ -53,15 +53,6 @@ module sph_isc
   logic [NumCtx-1:0] flushed;
   logic run_q;
 
-  isc_in_t in_q;
-  logic in_valid_q;
-  logic in_valid_d;
-  isc_in_t skid_q;
-  logic skid_valid_q;
-  logic skid_valid_d;
-  logic in_ready;
-  logic skid_en;
-
   // Hold the input closed until the first edge after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -87,54 +78,15 @@ module sph_isc
     return flush[ctx] && !store;
   endfunction
 
+  assign isc_lsq_ready_o = advance;
   assign isc_lsq_valid_o = out_live;
   assign isc_lsq_o = out_q;
 
-  // Register the input, with a skid behind it
-  // Ready comes from flops, so the LSQ's intake never waits on the sorter's stall. A group in
-  // the input register that the first layer cannot take moves to the skid register, and ready
-  // drops until the skid empties. The first layer takes the skid ahead of the input register.
-  assign in_ready = run_q && !skid_valid_q;
-  assign isc_lsq_ready_o = in_ready;
-  assign skid_en = in_ready && in_valid_q && !advance;
-
-  always_comb begin
-    if (in_ready) begin
-      in_valid_d = lsq_isc_valid_i && !dropped(flushed, lsq_isc_i.ctx, lsq_isc_i.store);
-    end else begin
-      in_valid_d = in_valid_q && !dropped(flushed, in_q.ctx, in_q.store);
-    end
-    if (skid_en) begin
-      skid_valid_d = !dropped(flushed, in_q.ctx, in_q.store);
-    end else if (advance) begin
-      skid_valid_d = 1'b0;
-    end else begin
-      skid_valid_d = skid_valid_q && !dropped(flushed, skid_q.ctx, skid_q.store);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_valid_q   <= 1'b0;
-      skid_valid_q <= 1'b0;
-    end else begin
-      in_valid_q   <= in_valid_d;
-      skid_valid_q <= skid_valid_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (in_ready) in_q <= lsq_isc_i;
-    if (skid_en) skid_q <= in_q;
-  end
-
   // Sort layers
-  assign sort_d[0] = skid_valid_q ? skid_q : in_q;
-  assign sort_valid_d[0] = advance ? (skid_valid_q ? !dropped(
-      flushed, skid_q.ctx, skid_q.store
-  ) : (in_valid_q && !dropped(
-      flushed, in_q.ctx, in_q.store
-  ))) : (sort_valid_q[0] && !dropped(
+  assign sort_d[0] = lsq_isc_i;
+  assign sort_valid_d[0] = advance ? (lsq_isc_valid_i && !dropped(
+      flushed, lsq_isc_i.ctx, lsq_isc_i.store
+  )) : (sort_valid_q[0] && !dropped(
       flushed, sort_q[0].ctx, sort_q[0].store
   ));
 

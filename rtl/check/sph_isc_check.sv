@@ -20,11 +20,6 @@ module sph_isc_check
     input logic     lsq_isc_ready_i,
 
     input logic                        advance,
-    input isc_in_t                     in_q,
-    input logic                        in_valid_q,
-    input isc_in_t                     skid_q,
-    input logic                        skid_valid_q,
-    input logic                        skid_en,
     input isc_in_t   [       Layers:0] sort_q,
     input logic      [       Layers:0] sort_valid_q,
     input isc_in_t                     merge_group_q,
@@ -84,34 +79,12 @@ module sph_isc_check
   endfunction
 
 
-  // Input register takes the group whole
+  // Input stage takes the group whole
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lsq_isc_valid_i && isc_lsq_ready_o |=> !in_valid_q || (in_q == $past(
+      lsq_isc_valid_i && isc_lsq_ready_o |=>
+      !sort_valid_q[0] || (sort_q[0] == $past(
       lsq_isc_i
   )));
-
-  // Skid register takes the waiting group whole and closes the input
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      skid_en |=> !skid_valid_q || (skid_q == $past(
-      in_q
-  )));
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) skid_valid_q |-> !isc_lsq_ready_o);
-
-  // First layer takes the skid ahead of the input register
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      advance && skid_valid_q |=> !sort_valid_q[0] || (sort_q[0] == $past(
-      skid_q
-  )));
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      advance && !skid_valid_q && in_valid_q |=> !sort_valid_q[0] || (sort_q[0] == $past(
-      in_q
-  )));
-
-  // A group waiting in the input register is taken or moved before the next one lands
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      in_valid_q && isc_lsq_ready_o |-> advance || skid_en);
 
   // Sort layers keep the element count and the context
   for (genvar k = 0; k < Layers; k++) begin : gen_layer
@@ -159,17 +132,15 @@ module sph_isc_check
       (isc_lsq_o.min_addr <= isc_lsq_o.max_addr));
 
   // Output holds until taken unless its context is flushed
-  // The epoch of a flush can arrive beside it, so a waiting load group may leave the output in
-  // the cycle after, while a store group must stay.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       isc_lsq_valid_o && !lsq_isc_ready_i && !(flush_valid && (flush_ctx == isc_lsq_o.ctx)) |=>
-      (isc_lsq_valid_o || !isc_lsq_o.store) && $stable(
+      isc_lsq_valid_o && $stable(
       isc_lsq_o
   ));
 
-  // A stall closes the input once the skid register holds a group
+  // A stall freezes the input
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      isc_lsq_valid_o && !lsq_isc_ready_i && skid_valid_q |-> !isc_lsq_ready_o);
+      isc_lsq_valid_o && !lsq_isc_ready_i |-> !isc_lsq_ready_o);
 
 endmodule
 
@@ -187,11 +158,6 @@ bind sph_isc sph_isc_check #(
     .isc_lsq_o      (isc_lsq_o),
     .lsq_isc_ready_i(lsq_isc_ready_i),
     .advance        (advance),
-    .in_q           (in_q),
-    .in_valid_q     (in_valid_q),
-    .skid_q         (skid_q),
-    .skid_valid_q   (skid_valid_q),
-    .skid_en        (skid_en),
     .sort_q         (sort_q),
     .sort_valid_q   (sort_valid_q),
     .merge_group_q  (merge_q.group),
