@@ -189,7 +189,7 @@ release's RTL where a run finished:
      - ROB state, from the head pointer
      - ``make synth-unit-sph_ctu``
    * - ``sph_isc``
-     - +179
+     - +260
      - one compare-exchange layer
      - ``make synth-unit-sph_isc``
    * - ``sph_cfg``
@@ -210,9 +210,9 @@ release's RTL where a run finished:
      - one level of the integer reduction tree, from the level before
      - ``make synth-unit-sph_xlu``
 
-The run of ``sph_ctu`` is from before the FP reduction tree and the copy
-slot were merged. The others are on this release's RTL, after the timing
-changes of each unit. Before those changes, run alone, the lane group
+The runs of ``sph_ctu`` and ``sph_isc`` are from before the FP reduction
+tree and the copy slot were merged. The others are on this release's RTL,
+after the timing changes of each unit. Before those changes, run alone, the lane group
 missed by 99 ps at the FMA's leading-zero count, the cross-lane unit by
 412 ps in the fourth FMA stage of a reduction tree node, and the LSQ by
 1,022 ps from the drain's line poster into its group load. A run alone
@@ -257,6 +257,13 @@ pessimistic by up to the worst miss.
    * - ``sph_ctu``
      - +423
      - ROB full, from the head pointer
+
+This run, unlike the landed RTL, had an input register and a skid register
+in front of the sorter, which moved the sorter's worst path to that input
+register. They were taken out because the store path testbench then found
+store bytes never written (small build, seed 1), and the cause was not found
+in time. Without them the path from the drain's line poster ends in the
+first sort layer, as in the previous release.
 
 The next worst paths are all in the LSQ: from the sorted group register into
 the group RAM's write data (-614 ps), from the group fetch context into the
