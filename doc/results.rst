@@ -67,7 +67,7 @@ large build, seed 1.
   32 shared registers holding their state and went idle 12.19 (copies
   returned the 32 registers 130 cycles after the last of those contexts went
   idle, before context 0 started). The budget table of the single-tenant run
-  (3,798-cycle window, FMA pipes idle for 725 cycles) is below.
+  (3,798-cycle window, FMA pipes idle for 727 cycles) is below.
 
 .. list-table::
    :header-rows: 1
@@ -81,32 +81,32 @@ large build, seed 1.
      - 15.92
      - 16
      - 3,510
-     - 690
+     - 693
    * - Memory-order queue
-     - 23.93
+     - 23.86
      - 32
      - 0
      - 0
    * - ROB
-     - 23.28
+     - 23.59
      - 32
      - 0
      - 0
    * - Store data buffer
-     - 29.96
+     - 29.68
      - 32
-     - 1,223
-     - 156
+     - 816
+     - 104
    * - RS entries
-     - 12.91
+     - 13.07
      - 16
-     - 674
-     - 221
+     - 750
+     - 252
    * - Read trackers
-     - 117.79
+     - 117.77
      - 128
-     - 527
-     - 79
+     - 440
+     - 78
    * - Write trackers
      - 21.20
      - 52
