@@ -125,15 +125,16 @@ last line returns would need the repair posts that the design review's fix
 for late read errors chose to avoid.
 
 * Fairness (``make fairness``): within 0.1% of each share at weights
-  1:1:2:4 on the load and FMA loop and on the throughput loop, and within
-  6.4% on the gather kernel, over three 50,000-cycle windows each, with the
-  idle context's share taken up (99.8%, 100.7% and 99.4% of the four-context
+  1:1:2:4 on the load and FMA loop, 0.3% on the throughput loop and 6.2% on
+  the gather kernel, over three 50,000-cycle windows each, with the idle
+  context's share taken up (100.3%, 96.7% and 99.3% of the four-context
   total), met. The mixed kernels, without a target, were 45.6% (SEW 32
-  against SEW 64 loops) and 94.2% (gathers against the SEW 64 loop) off.
-* Isolation (``make isolation``): the victim's 99th percentile is 1.46
-  times its unloaded latency (168 against 115 cycles) beside three
-  contexts of gathers, met, and 1.35 times beside strided loads, without a
-  target.
+  against SEW 64 loops) and 94.4% (gathers against the SEW 64 loop) off.
+* Isolation (``make isolation``): the victim's 99th percentile is 1.50
+  times its unloaded latency (172 against 115 cycles, 1.496 before
+  rounding) beside three contexts of gathers, met with almost no margin, and
+  1.41 times beside strided loads, without a target. Before the timing
+  changes of this release it was 1.46 (168 cycles).
 * Coalescing (``make coalescing``): 0.800 requests per distinct line (16,547
   requests for 20,674 lines in 1,899 groups), met.
 
