@@ -337,8 +337,9 @@ line out of the read burst of the first line.
 ``index_rows_racing`` passes in the simulator on both builds and in Verilator
 on the small build (seeds 1 and 2 each). Against mutant M40, whose bank marks
 the other rows of the index register ready when a row event meets the
-allocation, the first gather never issues, and the watchdog ends the run on
-the large build in the simulator.
+allocation, the first gather never issued with 24 rounds on the large build,
+and the watchdog ended the run. With the 8 rounds that the large build now
+runs, the mutant survives (seed 1), so M40 is listed as a known issue.
 
 Cross-lane tests
 ----------------
