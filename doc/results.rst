@@ -43,10 +43,10 @@ Mutants
 
 ``dv/mutants/table.tsv`` lists deliberate test bugs. Each of the eight units
 has at least three rows. Rows M39 and M55 are proved equivalent to the RTL
-with eqy, which ``make mutants`` runs for them. In the last CI run 13 mutant
-runs hit the 300 s wall-clock limit of that run while every core was loaded,
-which counts as no kill, so the limit is now 1,800 s; those rows were killed
-in the previous landing's run. A row whose mutant
+with eqy, which ``make mutants`` runs for them. In the last run before this
+release landed (in CI, with the other lanes beside it) 44 of the 49 rows
+were killed, M39 and M55 were proved equivalent, M36 is waived, and M40 and
+M43 survived. No run reached the 1,800 s wall-clock limit. A row whose mutant
 survives its test and has no killing test yet is listed in
 ``dv/tests/known_issues.txt`` with its id and does not fail CI. Four rows of the
 lane group's FMA left the table because their lines are gone, two when the
