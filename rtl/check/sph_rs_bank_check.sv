@@ -89,7 +89,19 @@ module sph_rs_bank_check
   else $error("more than one entry allocated");
 
   // Keep every context within its minimum plus cap
+  // Rename grants a dispatch one cycle ahead under that cycle's limits, so a limit written by APB
+  // may still be the old one for the dispatch that follows the write.
   for (genvar c = 0; c < NumCtx; c++) begin : gen_ctx
+    logic [LimitW-1:0] limit_now;
+    logic [LimitW-1:0] limit_q;
+
+    assign limit_now = LimitW'(cfg_all_ctx_i[c].rs_min) + LimitW'(cfg_all_ctx_i[c].rs_cap);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) limit_q <= '0;
+      else limit_q <= limit_now;
+    end
+
     a_count_matches :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       entry_count[c] == held[c] + load_free[c])
@@ -105,8 +117,7 @@ module sph_rs_bank_check
     a_count_limit :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       dispatch && (issue_ctx == ctx_t'(c))
-      |-> LimitW'(entry_count[c])
-          < (LimitW'(cfg_all_ctx_i[c].rs_min) + LimitW'(cfg_all_ctx_i[c].rs_cap)))
+      |-> (LimitW'(entry_count[c]) < limit_now) || (LimitW'(entry_count[c]) < limit_q))
     else $error("context %0d dispatched past its minimum plus cap", c);
   end
 
