@@ -6,13 +6,13 @@ module sph_ctu_rob_formal
     input logic clk_i,
     input logic rst_ni,
 
-    input rob_alloc_t             issue_rob_alloc_i,
-    input lg_done_t   [NumLg-1:0] lg_rob_done_i,
-    input lsq_done_t              lsq_rob_done_i,
-    input xlu_done_t              xlu_rob_done_i,
-    input store_err_t             lsq_rob_store_err_i,
-    input logic                   ctu_rob_flush_grant_i,
-    input logic                   core_rob_cmpl_ready_i
+    input rob_alloc_t                issue_rob_alloc_i,
+    input lg_done_t   [   NumLg-1:0] lg_rob_done_i,
+    input lsq_done_t                 lsq_rob_done_i,
+    input xlu_done_t                 xlu_rob_done_i,
+    input store_err_t [NumPorts-1:0] lsq_rob_store_err_i,
+    input logic                      ctu_rob_flush_grant_i,
+    input logic                      core_rob_cmpl_ready_i
 );
 
   localparam int CountW = RobW + 1;

@@ -12,11 +12,11 @@ module sph_cfg
     output ctx_cfg_t [NumCtx-1:0] cfg_all_ctx_o,
 
     // Monitoring
-    input logic       [NumCtx-1:0][ElemOpsW-1:0] ctu_cfg_elem_ops_i,
-    input logic       [NumCtx-1:0]               issue_cfg_stall_i,
-    input logic       [NumCtx-1:0]               lsq_cfg_mem_stall_i,
-    input store_err_t                            lsq_all_store_err_i,
-    input logic       [NumCtx-1:0]               lsq_cfg_mem_busy_i,
+    input logic       [  NumCtx-1:0][ElemOpsW-1:0] ctu_cfg_elem_ops_i,
+    input logic       [  NumCtx-1:0]               issue_cfg_stall_i,
+    input logic       [  NumCtx-1:0]               lsq_cfg_mem_stall_i,
+    input store_err_t [NumPorts-1:0]               lsq_all_store_err_i,
+    input logic       [  NumCtx-1:0]               lsq_cfg_mem_busy_i,
 
     output logic [NumCtx-1:0] cfg_core_error_o,
     output logic              cfg_irq_o

@@ -23,7 +23,7 @@ module sph_cfg_ctx
     input logic       [ElemOpsW-1:0] ctu_ctx_elem_ops_i,
     input logic                      issue_ctx_stall_i,
     input logic                      lsq_ctx_mem_stall_i,
-    input store_err_t                lsq_ctx_store_err_i,
+    input store_err_t [NumPorts-1:0] lsq_ctx_store_err_i,
     input logic                      lsq_ctx_mem_busy_i,
 
     output logic ctx_core_error_o,
@@ -105,6 +105,7 @@ module sph_cfg_ctx
   logic mstall_en;
 
   logic err_hit;
+  addr_t err_addr_new;
   logic err_clear;
   logic err_status_q;
   logic err_status_en;
@@ -303,8 +304,19 @@ module sph_cfg_ctx
   end
 
   // Record imprecise store errors
-  // A new error wins over a clear in the same cycle and records its own address.
-  assign err_hit = lsq_ctx_store_err_i.valid && (lsq_ctx_store_err_i.ctx == ctx_i);
+  // A new error wins over a clear in the same cycle and records its own address. When several
+  // ports fail for this context in one cycle, the lowest port gives the address.
+  always_comb begin
+    err_hit = 1'b0;
+    err_addr_new = '0;
+    for (int p = NumPorts - 1; p >= 0; p--) begin
+      if (lsq_ctx_store_err_i[p].valid && (lsq_ctx_store_err_i[p].ctx == ctx_i)) begin
+        err_hit = 1'b1;
+        err_addr_new = lsq_ctx_store_err_i[p].addr;
+      end
+    end
+  end
+
   assign err_clear = bus_ctx_wr_en_i && (bus_ctx_index_i == RegErrStatus) &&
       bus_ctx_wstrb_i[0] && bus_ctx_wdata_i[0];
   assign err_status_en = err_hit || err_clear;
@@ -322,7 +334,7 @@ module sph_cfg_ctx
     if (!rst_ni) begin
       err_addr_q <= '0;
     end else if (err_addr_en) begin
-      err_addr_q <= lsq_ctx_store_err_i.addr;
+      err_addr_q <= err_addr_new;
     end
   end
 

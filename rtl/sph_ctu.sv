@@ -12,10 +12,10 @@ module sph_ctu
     output logic       [NumCtx-1:0] ctu_issue_rob_full_o,
 
     // Completion reports
-    input lg_done_t   [NumLg-1:0] lg_ctu_done_i,
-    input lsq_done_t              lsq_ctu_done_i,
-    input xlu_done_t              xlu_ctu_done_i,
-    input store_err_t             lsq_all_store_err_i,
+    input lg_done_t   [   NumLg-1:0] lg_ctu_done_i,
+    input lsq_done_t                 lsq_ctu_done_i,
+    input xlu_done_t                 xlu_ctu_done_i,
+    input store_err_t [NumPorts-1:0] lsq_all_store_err_i,
 
     // Work of older epochs still held by the units
     input logic [NumLg-1:0][NumCtx-1:0] lg_ctu_stale_i,

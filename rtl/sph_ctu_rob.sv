@@ -13,10 +13,10 @@ module sph_ctu_rob
     output logic       rob_issue_full_o,
 
     // Completion reports
-    input lg_done_t   [NumLg-1:0] lg_rob_done_i,
-    input lsq_done_t              lsq_rob_done_i,
-    input xlu_done_t              xlu_rob_done_i,
-    input store_err_t             lsq_rob_store_err_i,
+    input lg_done_t   [   NumLg-1:0] lg_rob_done_i,
+    input lsq_done_t                 lsq_rob_done_i,
+    input xlu_done_t                 xlu_rob_done_i,
+    input store_err_t [NumPorts-1:0] lsq_rob_store_err_i,
 
     // Trap and flush
     output logic   rob_ctu_trap_req_o,
@@ -342,12 +342,19 @@ module sph_ctu_rob
   logic fof_trim;
 
   assign resp_held = head_info.fof && !head_info.vset;
-  assign fof_trim = head_info.fof && head_info.vset && (head_info.vl != vl_q);
+  assign fof_trim  = head_info.fof && head_info.vset && (head_info.vl != vl_q);
   assign resp_push = (commit_en && head_info.last && !fault_commit && !resp_held) || flush_en;
-  assign store_err_hit = lsq_rob_store_err_i.valid && (lsq_rob_store_err_i.ctx == ctx_i);
+  always_comb begin
+    store_err_hit = 1'b0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (lsq_rob_store_err_i[p].valid && (lsq_rob_store_err_i[p].ctx == ctx_i)) begin
+        store_err_hit = 1'b1;
+      end
+    end
+  end
   assign fflags_acc_en = resp_push || commit_en;
-  assign fflags_acc_d = resp_push ? '0 : (fflags_acc_q | head_state.fflags);
-  assign store_err_d = !resp_push && (store_err_q || store_err_hit);
+  assign fflags_acc_d  = resp_push ? '0 : (fflags_acc_q | head_state.fflags);
+  assign store_err_d   = !resp_push && (store_err_q || store_err_hit);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -466,6 +473,11 @@ module sph_ctu_rob
 
   // Ignore fields that matter to other units
   logic unused_fields;
-  assign unused_fields = ^{issue_rob_alloc_i.first, lsq_rob_store_err_i.addr, head_info.has_scalar};
+  logic unused_err_addr;
+  always_comb begin
+    unused_err_addr = 1'b0;
+    for (int p = 0; p < NumPorts; p++) unused_err_addr ^= ^lsq_rob_store_err_i[p].addr;
+  end
+  assign unused_fields = ^{issue_rob_alloc_i.first, unused_err_addr, head_info.has_scalar};
 
 endmodule

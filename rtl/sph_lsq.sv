@@ -23,8 +23,8 @@ module sph_lsq
     output logic      [NumCtx-1:0]      lsq_issue_sdb_wait_o,
     output fof_done_t                   lsq_issue_fof_o,
 
-    output lsq_done_t  lsq_ctu_done_o,
-    output store_err_t lsq_all_store_err_o,
+    output lsq_done_t lsq_ctu_done_o,
+    output store_err_t [NumPorts-1:0] lsq_all_store_err_o,
 
     // Lane groups
     input  xfer_data_t [ NumLg-1:0] lg_lsq_xfer_i,

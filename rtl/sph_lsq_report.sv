@@ -22,10 +22,10 @@ module sph_lsq_report
     input logic       [  NumCtx-1:0] fof_trap_i,
     input vl_t        [  NumCtx-1:0] fof_vl_i,
 
-    output lsq_done_t              done_o,
-    output row_post_t  [NumLg-1:0] post_o,
-    output store_err_t             store_err_o,
-    output fof_done_t              fof_o
+    output lsq_done_t                 done_o,
+    output row_post_t  [   NumLg-1:0] post_o,
+    output store_err_t [NumPorts-1:0] store_err_o,
+    output fof_done_t                 fof_o
 );
 
   localparam int CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
@@ -34,7 +34,7 @@ module sph_lsq_report
   logic [CtxIdxW-1:0] rpt_last_q;
   lsq_done_t done_q;
   row_post_t [NumLg-1:0] post_q;
-  store_err_t store_err_q;
+  store_err_t [NumPorts-1:0] store_err_q;
 
   always_comb begin
     logic found;
@@ -74,10 +74,7 @@ module sph_lsq_report
           end
         end
       end
-      store_err_q <= '0;
-      for (int p = NumPorts - 1; p >= 0; p--) begin
-        if (wr_err_i[p].valid) store_err_q <= wr_err_i[p];
-      end
+      store_err_q <= wr_err_i;
     end
   end
 

@@ -122,7 +122,7 @@ module sph_vpu
   mask_dist_t xlu_all_mask;
   xlu_done_t xlu_ctu_done;
   lsq_done_t lsq_ctu_done;
-  store_err_t lsq_all_store_err;
+  store_err_t [NumPorts-1:0] lsq_all_store_err;
   logic [NumCtx-1:0] lsq_cfg_mem_stall;
   logic [NumCtx-1:0] lsq_cfg_mem_busy;
 

@@ -21,19 +21,19 @@ module sph_vpu_cover
     input axi_r_t [NumPorts-1:0] mem_vpu_r_i,
     input logic   [NumPorts-1:0] vpu_mem_r_ready_o,
 
-    input flush_t                              ctu_all_flush,
-    input logic       [NumCtx-1:0]             issue_lsq_desc_valid,
-    input mem_desc_t  [NumCtx-1:0]             issue_lsq_desc,
-    input logic       [NumCtx-1:0]             lsq_issue_desc_ready,
-    input logic       [NumCtx-1:0]             lsq_issue_sdb_wait,
-    input logic       [ NumLg-1:0][NumCtx-1:0] rs_issue_wait,
-    input lg_op_t     [ NumLg-1:0]             rs_lg_op,
-    input logic       [ NumLg-1:0]             lg_rs_op_ready,
-    input mask_dist_t                          xlu_all_mask,
-    input store_err_t                          lsq_all_store_err,
-    input logic                                lsq_isc_valid,
-    input isc_in_t                             lsq_isc,
-    input logic                                isc_lsq_ready
+    input flush_t                                ctu_all_flush,
+    input logic       [  NumCtx-1:0]             issue_lsq_desc_valid,
+    input mem_desc_t  [  NumCtx-1:0]             issue_lsq_desc,
+    input logic       [  NumCtx-1:0]             lsq_issue_desc_ready,
+    input logic       [  NumCtx-1:0]             lsq_issue_sdb_wait,
+    input logic       [   NumLg-1:0][NumCtx-1:0] rs_issue_wait,
+    input lg_op_t     [   NumLg-1:0]             rs_lg_op,
+    input logic       [   NumLg-1:0]             lg_rs_op_ready,
+    input mask_dist_t                            xlu_all_mask,
+    input store_err_t [NumPorts-1:0]             lsq_all_store_err,
+    input logic                                  lsq_isc_valid,
+    input isc_in_t                               lsq_isc,
+    input logic                                  isc_lsq_ready
 );
 
   localparam int AgeW = $clog2(LatFma + 1);
@@ -126,8 +126,14 @@ module sph_vpu_cover
   c_read_error :
   cover property (disable iff (!rst_ni) |r_error);
 
+  logic [NumPorts-1:0] store_error;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) store_error[p] = lsq_all_store_err[p].valid;
+  end
+
   c_store_error :
-  cover property (disable iff (!rst_ni) lsq_all_store_err.valid);
+  cover property (disable iff (!rst_ni) |store_error);
 
   c_apb_error :
   cover property (disable iff (!rst_ni)

@@ -129,7 +129,7 @@ module sph_lsq_load_tb;
   logic [NumCtx-1:0] sdb_wait;
   fof_done_t fof;
   lsq_done_t done;
-  store_err_t store_err;
+  store_err_t [NumPorts-1:0] store_err;
   xfer_data_t [NumLg-1:0] xfer;
   vrf_wr_t [NumLg-1:0] wr;
   logic [NumLg-1:0] wr_ready;
