@@ -141,7 +141,7 @@ Completion channel
      - FP exception flags accrued by the instruction (NV, DZ, OF, UF, NX).
    * - ``store_err``
      - An imprecise store error was raised for this context since the
-       previous response.
+       previous response (see Memory ordering for the cycle that decides).
 
 Every accepted instruction gets exactly one response, in program order, when
 it commits or traps. This includes ``vsetvl`` forms and CSR accesses. The
@@ -276,8 +276,9 @@ line at address ``a`` always goes to port ``(a / 256) mod NumPorts``.
 ``cache`` is 0b0011 and ``prot`` is 0b010 (non-secure, unprivileged, data).
 Read responses may return in any order across IDs, and R beats of different
 IDs may interleave. IDs in flight are unique per port and channel, so the
-slave may reorder freely. W beats may be presented before their AW, by at
-most two bursts per port, so a slave must accept AW without waiting for W. The block issues no
+slave may reorder freely. W beats may be presented before their AW is
+accepted, by at most two bursts per port, so a slave must accept AW without
+waiting for W. The block issues no
 exclusive or locked accesses. Write strobes name exactly the bytes written,
 and an all-masked store produces no transaction. The block always accepts R
 and B beats, but a slave must not rely on it.
@@ -300,10 +301,15 @@ Every element must lie wholly inside its context's window
 the instruction trap at that element, and no element at or past it is
 requested. A read response with SLVERR or DECERR makes the load trap at the
 lowest element served by that beat. A B response with SLVERR or DECERR on a
-committed store sets the context's imprecise error status and address,
-raises ``vpu_core_error_o[c]`` and sets ``store_err`` on the next response
-that the context queues after the error. ERR_ADDR holds the start address of
-the failing write burst.
+committed store sets the context's imprecise error status and address and
+raises ``vpu_core_error_o[c]``. ERR_STATUS, ERR_ADDR, ``vpu_core_error_o``
+and ``vpu_irq_o`` change two cycles after the B handshake. ERR_ADDR holds
+the start address of the failing write burst, that of the lower port when
+both ports fail for the context in one cycle. ``store_err`` is set on the
+response of the first instruction of the context that commits or traps in
+the cycle after the B handshake or later, so at the latest on the response
+of the first instruction accepted after that B handshake. Errors of several
+ports in one cycle are all taken.
 
 Progress within the minimums
 ----------------------------
@@ -357,6 +363,14 @@ arbiter covers the wait of one held request (``make formal``), and
 ``iso_min_share_xlu`` checks the masked case against ``T`` beside three
 contexts running register gathers, whose shared-register caps are set to 0
 so that none claims a shared pool.
+
+Take an instruction accepted on the issue channel in cycle ``a``, whose
+context has nothing older in flight and whose sources were written by
+instructions that have completed. Its first micro-op is written into the ROB
+at the end of cycle ``a + 3``, so ``T`` starts in cycle ``a + 4``. The first
+micro-op of a reduction heads its context's queue in the cross-lane unit in
+cycle ``a + 4`` as well, which starts the bound of the microarchitecture
+guide (Latency beside an ordered sum).
 
 Registers
 ---------
@@ -528,6 +542,38 @@ saturate at all ones, and lag the counted event by one cycle. Reading
 ELEMOPS_LO latches the high half, which ELEMOPS_HI then returns, so the pair
 reads as one value. A store error in the cycle that ERR_STATUS is cleared
 sets the status again and records its own address.
+
+ELEMOPS adds each committed instruction's body, elements vstart to vl - 1
+with masked-off elements included (a masked ``vadd.vv`` at vl 37 adds 37).
+vset forms, CSR accesses, fences, illegal instructions and instructions
+whose body is empty (vl 0, or vstart at or past vl) add 0. The classes
+below differ.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - ELEMOPS adds
+   * - ``vl<n>re<eew>.v``
+     - n x VLEN / EEW, less vstart (``vl2re64.v`` adds 128 in the large
+       build)
+   * - ``vs<n>r.v``
+     - n x VLEN / 32, the words moved, less vstart in words
+   * - ``vlm.v``, ``vsm.v``
+     - the bytes moved, ceil(vl / 8), less vstart
+   * - ``vmv<n>r.v``
+     - n x VLEN / SEW, less vstart
+   * - Mask-register logic (``vmand.mm`` and the other seven)
+     - VLEN / SEW at any vl above vstart
+   * - ``vmv.x.s``, ``vfmv.f.s``
+     - 1, also at vl 0
+   * - ``vcpop.m``, ``vfirst.m``
+     - 1, and 0 at vl 0
+   * - ``vmv.s.x``, ``vfmv.s.f``
+     - 1 when vl is above 0 and vstart is 0
+   * - A load or store that traps at an element
+     - the bodies of its micro-ops (one register each) up to and including
+       the one that holds the element
 
 A changed weight, burst credit, minimum or cap never cancels work in flight.
 It applies to allocations at most two cycles after the access completes.

@@ -65,7 +65,9 @@ line per unit. Outputs go to ``build/pnr/<unit>/`` (``syn``, ``flow`` and
 Constraints
 -----------
 
-The same SDC serves synthesis and every step of the flow.
+The layout's synthesis and every step of the flow read
+``syn/pnr/constraint.sdc``. ``make synth`` reads ``syn/sph_vpu.sdc``, a
+second file with the same values.
 
 .. list-table::
    :header-rows: 1

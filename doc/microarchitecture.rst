@@ -57,9 +57,7 @@ early-load limit, 9 below the minimum plus the cap, because an early request
 never takes the last 8 trackers of the minimum. A full queue whose idle FMA
 cycles are near zero is a symptom of decode running ahead, not a cause.
 
-The figures of this release's RTL have not been measured yet, because the
-large testbench was not built after the memory-order queue's walkers were
-split.
+The results guide gives the table of this release's throughput loop.
 
 Physical registers ``40c`` to ``40c+39`` are context ``c``'s private
 registers, and ``SharedBase`` (``40 x NumCtx``) to ``SharedBase+31`` are
@@ -80,6 +78,9 @@ vill is set, and any FP instruction (``vfmv.v.f``, sign injection and
 ``vfclass.v`` included) while ``frm`` holds a reserved rounding mode (5 to
 7). Encodings that RVV reserves, such as
 ``vmv.v.v`` or ``vid.v`` with a nonzero vs2 field, trap as well.
+For an indexed access the data EMUL is LMUL, and the index EMUL (LMUL x
+index EEW / SEW) may also be 1/2, where the indices fill half of one
+register (``vluxei32.v`` at SEW 64 and LMUL 1).
 
 .. list-table::
    :header-rows: 1
@@ -1001,9 +1002,9 @@ mask register of the one before is written.
 Integer reductions pass each row through a tree of ``log2(RowHalves)``
 stages, one 64-bit add or compare per stage, with inactive elements replaced
 by the operation's identity, and fold the tree's result into the context's
-accumulator in the next cycle. SEW 32 elements are sign-extended (zero
-extended for ``vredminu`` and ``vredmaxu``), so one 64-bit datapath serves
-both SEWs.
+accumulator in the next cycle. At vl 0 a reduction writes nothing. SEW 32
+elements are sign-extended (zero extended for ``vredminu`` and
+``vredmaxu``), so one 64-bit datapath serves both SEWs.
 
 ``vfredosum`` is sequential. A context's row waits in its own row buffer,
 and each cycle one context whose previous add has returned sends its next
@@ -1092,10 +1093,10 @@ folded, the result is
 
 ``R = join(...join(join(P(0), P(1)), P(2))..., P(7))``
 
-which is never empty, and element 0 of vd takes ``R``. With no active element
-``R`` is vs1[0] with its bits unchanged in every rounding mode, and no flag
-is raised. Otherwise every active element takes part in at least one
-``op``, so a signaling NaN among them raises the invalid flag and a NaN
+which is never empty, and element 0 of vd takes ``R``. At vl 0 a reduction
+writes nothing. With no active element at a vl above 0, ``R`` is vs1[0]
+with its bits unchanged in every rounding mode, and no flag is raised.
+Otherwise every active element takes part in at least one ``op``, so a signaling NaN among them raises the invalid flag and a NaN
 result is the canonical NaN. ``vfredmin`` and ``vfredmax`` follow the RVV
 rules of ``vfmin`` and ``vfmax`` at every ``op``: a quiet NaN is passed over
 unless both operands are NaN, -0.0 is less than +0.0, and a signaling NaN
