@@ -1096,8 +1096,9 @@ folded, the result is
 which is never empty, and element 0 of vd takes ``R``. At vl 0 a reduction
 writes nothing. With no active element at a vl above 0, ``R`` is vs1[0]
 with its bits unchanged in every rounding mode, and no flag is raised.
-Otherwise every active element takes part in at least one ``op``, so a signaling NaN among them raises the invalid flag and a NaN
-result is the canonical NaN. ``vfredmin`` and ``vfredmax`` follow the RVV
+Otherwise every active element takes part in at least one ``op``, so a
+signaling NaN among them raises the invalid flag and a NaN result is the
+canonical NaN. ``vfredmin`` and ``vfredmax`` follow the RVV
 rules of ``vfmin`` and ``vfmax`` at every ``op``: a quiet NaN is passed over
 unless both operands are NaN, -0.0 is less than +0.0, and a signaling NaN
 raises invalid. The completion response carries the OR of the flags of
