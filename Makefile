@@ -351,14 +351,13 @@ throughput:
 	  $(MEASURE) --report-only --test perf_throughput shared_holders; \
 	  exit $$status
 
-# Check the load and FMA loop, the throughput loop and the gather kernel, and report the mixed
-# kernels without a target
+# Check the load and FMA loop, the throughput loop, the gather kernel and the two mixed cases
 fairness:
 	@status=0; $(MEASURE) --test perf_fairness || status=1; \
 	  $(MEASURE) --test perf_fairness kernel=loop || status=1; \
 	  $(MEASURE) --test perf_fairness kernel=gather || status=1; \
-	  $(MEASURE) --report-only --test perf_mixed_sew; \
-	  $(MEASURE) --report-only --test perf_mixed_gather; \
+	  $(MEASURE) --test perf_mixed_sew || status=1; \
+	  $(MEASURE) --test perf_mixed_gather || status=1; \
 	  exit $$status
 
 isolation:

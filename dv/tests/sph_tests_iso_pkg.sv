@@ -646,6 +646,7 @@ package sph_tests_iso_pkg;
     bit mixed = 0;
     bit check = 1;
     real worst = 0.0;
+    int worst_ctx = 0;
     string label = "fairness";
 
     // The load and FMA loop, whose contexts all wait on the shared RS entries and read trackers
@@ -702,7 +703,10 @@ package sph_tests_iso_pkg;
         real expected = active[c] ? real'(weight[c]) / real'(weight_sum) : 0.0;
         real deviation = expected > 0.0 ? (share - expected) / expected : share;
         if (deviation < 0.0) deviation = -deviation;
-        if (active[c] && deviation > worst) worst = deviation;
+        if (active[c] && deviation > worst) begin
+          worst = deviation;
+          worst_ctx = c;
+        end
         sph_tb_log::info($sformatf(
                          "%s: context %0d, weight %0d, %s: %0d element-operations, share %0.3f, expected %0.3f, off by %0.1f%%",
                          phase,
@@ -778,8 +782,9 @@ package sph_tests_iso_pkg;
           miss($sformatf(
                "the idle context's share was not taken up (%0.1f%% of the total)", 100.0 * kept));
         figure(label, $sformatf(
-               "worst share %0.1f%% off its weight over %0d %s of %0d cycles, target 10%%, idle share taken up to %0.1f%%: %s",
+               "worst share %0.1f%% off its weight (context %0d) over %0d %s of %0d cycles, target 10%%, idle share taken up to %0.1f%%: %s",
                100.0 * worst,
+               worst_ctx,
                windows + 1,
                "windows",
                window_cycles,
@@ -790,26 +795,34 @@ package sph_tests_iso_pkg;
                ));
       end else begin
         figure(label, $sformatf(
-               "worst share %0.1f%% off its weight over %0d %s of %0d cycles, no target",
+               "worst share %0.1f%% off its weight (context %0d) over %0d %s of %0d cycles, target 10%%: %s",
                100.0 * worst,
+               worst_ctx,
                windows,
                windows == 1 ? "window" : "windows",
-               window_cycles
+               window_cycles,
+               verdict(
+                   check, !missed
+               )
                ));
       end
       stop_all();
     endtask
   endclass
 
-  // Mixed kernels, reported without a target
+  // One kernel on contexts 0 and 2 and another on 1 and 3, without the idle phase
   class sph_test_perf_mixed extends sph_test_perf_fairness;
     function new(string name, virtual sph_tb_if vif, kernel_e light, kernel_e heavy);
       super.new(name, vif);
-      mixed   = 1;
-      check   = 0;
-      windows = 1;
+      mixed = 1;
       foreach (kernel[c]) kernel[c] = c % 2 ? heavy : light;
-      label = $sformatf("fairness-mixed, %s against %s", kernel_text(light), kernel_text(heavy));
+      label = {
+        "fairness-mixed, ",
+        kernel_text(light),
+        " on contexts 0 and 2 against ",
+        kernel_text(heavy),
+        " on 1 and 3"
+      };
     endfunction
   endclass
 
