@@ -1137,7 +1137,7 @@ and fails when the target is missed.
      - 100 cycles fixed, no backpressure
      - FP64 FMAs committed per cycle, against 13.6 (85% of 16)
    * - ``make fairness``
-     - ``perf_fairness``
+     - ``perf_fairness``, ``perf_mixed_sew``, ``perf_mixed_gather``
      - 100 cycles fixed, no backpressure
      - Largest deviation of a context's share from its weight, against 10%
    * - ``make isolation``
@@ -1195,9 +1195,12 @@ others.
 all four contexts: the throughput loop with its vse64 (``kernel=loop``) and
 a gather kernel of the SpMV kind (``kernel=gather``), which repeats
 ``vluxei64.v`` at LMUL 8 over random 8-byte offsets into a table of its own.
-It reports two mixed cases without a target: the SEW 32 loop on contexts 0
-and 2 against the SEW 64 loop on 1 and 3, and gathers on contexts 0 and 2
-against the SEW 64 loop on 1 and 3.
+It also checks two mixed cases over two windows, without the idle phase:
+the SEW 32 loop on contexts 0 and 2 against the SEW 64 loop on 1 and 3
+(``perf_mixed_sew``), and gathers on contexts 0 and 2 against the SEW 64
+loop on 1 and 3 (``perf_mixed_gather``). Each case prints one figure line
+with its kernels, the window length and the worst share off its weight with
+that context, and ``make fairness`` fails if any case misses.
 
 **Isolation.** Context 0 is the victim. It issues a vle64 of 256 elements
 (LMUL 4) alone in flight, with a random gap of 10 to 60 cycles between
@@ -1229,7 +1232,8 @@ fetched twice.
 Results
 ~~~~~~~
 
-Large build, seed 1, in Verilator.
+Large build, seed 1. The fairness rows were measured in the simulator by
+``make fairness``, the other rows in Verilator.
 
 .. list-table::
    :header-rows: 1
@@ -1245,18 +1249,22 @@ Large build, seed 1, in Verilator.
      - No target
    * - Fairness, four contexts on the load and FMA loop
      - Shares 0.125, 0.125, 0.250 and 0.500, at most 0.1% off. The contexts
-       wait at rename for shared RS entries in 59% to 75% of the cycles and
-       for a shared read tracker in 68% to 80% of the port cycles
+       wait at rename for shared RS entries in 66% to 73% of the cycles and
+       for a shared read tracker in 56% to 96% of the port cycles
      - Met
    * - Fairness, context 3 idle
-     - Shares 0.250, 0.250 and 0.500, 0.0% off. The three commit 101% of
+     - Shares 0.250, 0.250 and 0.500, 0.0% off. The three commit 100.3% of
        the four-context total
      - Met
    * - Fairness, four contexts on the throughput loop with its store
        (``kernel=loop``)
-     - At most 0.3% off each share. With context 3 idle, the three commit
-       87.7% of the four-context total
-     - No target
+     - At most 0.3% off each share (context 1). With context 3 idle, the
+       three commit 96.7% of the four-context total
+     - Met
+   * - Fairness, four contexts on gathers (``kernel=gather``)
+     - At most 6.2% off each share (context 1). With context 3 idle, the
+       three commit 99.3% of the four-context total
+     - Met
    * - Isolation
      - Victim 99th percentile 169 cycles, median 146, against 118 unloaded,
        1.43 times. On the previous RTL, 167 against 121 (1.38 times), its load micro-ops wait at rename for shared RS entries
@@ -1269,17 +1277,34 @@ Large build, seed 1, in Verilator.
      - 0.800 requests per distinct line, 16,547 ARs for 20,674 lines in
        1,899 groups. The ARs carry 20,674 beats, one per distinct line
      - Met
-   * - Mixed, SEW 32 loop on contexts 0 and 2 against SEW 64 on 1 and 3
-     - Shares 0.182, 0.091, 0.364 and 0.362, up to 46.0% off
-     - No target
-   * - Mixed, gathers on contexts 0 and 2 against the SEW 64 loop on 1 and 3
-     - Shares 0.010, 0.217, 0.016 and 0.757, up to 93.5% off
-     - No target
+   * - Fairness, SEW 32 loop on contexts 0 and 2 against SEW 64 on 1 and 3
+       (``perf_mixed_sew``)
+     - Shares 0.182, 0.091, 0.364 and 0.363, up to 45.6% off (context 0)
+     - Missed
+   * - Fairness, gathers on contexts 0 and 2 against the SEW 64 loop on 1
+       and 3 (``perf_mixed_gather``)
+     - Shares 0.010, 0.220, 0.014 and 0.756, up to 94.4% off (context 2)
+     - Missed
 
 The single-context loop commits about half of the FMAs the lanes can do.
 Its window is held by the instruction queue and the memory-order queue of
 the context, which are full in nearly every cycle, while each read port
 moves half a line a cycle.
+
+The mixed cases miss because the weights count grants, not elements. Rename
+grants one micro-op, each RS select one row and tracker allocation one beat,
+whatever the number of elements they carry. In ``perf_mixed_sew`` every
+context waits for shared RS entries and read trackers, and the contexts
+dispatch in 5.4%, 5.4%, 10.8% and 21.5% of the cycles, which is 1:1:2:4. A
+SEW 32 micro-op or beat carries twice the elements of a SEW 64 one, so the
+shares come out at 2:1:4:4, with the SEW 32 contexts 45.6% over their weight
+and the SEW 64 contexts 27% under it. In ``perf_mixed_gather`` the read
+trackers bind. Contexts 0 and 1 hold about the same number of trackers (15.6
+and 15.0), but a gather brings one element per beat, while the loop brings
+eight and also multiplies and stores each of them, so it commits about 23
+times as many element-operations per tracker. The gather micro-ops keep
+their RS entries while they wait for their lines, and the gather contexts
+dispatch in only 0.2% and 0.3% of the cycles.
 
 The fairness and isolation rows come from the probes that the testbench
 binds into rename, decode, the ROB, the store drain and the read trackers.
