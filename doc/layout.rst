@@ -90,9 +90,17 @@ second file with the same values.
 Before placement only the data ports are constrained and timed. The reset
 ``rst_ni`` stays unbuffered until placement has built its buffer tree, so a
 delay timed on it earlier would be that of one cell driving every flop. The
-flow's hook before clock tree synthesis (``syn/pnr/reset_delay.tcl``) gives
+flow's hook before clock tree synthesis (``syn/pnr/port_delay.tcl``) gives
 ``rst_ni`` the same minimum and maximum delays and drive as the data
 inputs, and every later step times its recovery and removal checks.
+
+The same hook moves the delays of the data ports from the ideal clock edge
+to the clock pin of one register of the unit (``-reference_pin``). In the
+whole block the registers that drive and sample a unit's ports hang on the
+same clock tree, so a port path starts and ends about one insertion delay
+after the edge. Timed from the ideal edge, an input of ``sph_ctu`` missed
+hold by 136 ps at the slow corner, with 10,854 hold endpoints and the
+repair's buffer limit reached.
 Hold is repaired to 20 ps of slack (``HOLD_SLACK_MARGIN``), because the
 extraction after routing moves hold slack by a few ps against the estimate
 that repair works on.

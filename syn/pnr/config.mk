@@ -35,5 +35,5 @@ export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN = 20
 
 # Hooks
-export PRE_CTS_TCL = $(PNR_CONFIG_DIR)reset_delay.tcl
+export PRE_CTS_TCL = $(PNR_CONFIG_DIR)port_delay.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)signoff.tcl

@@ -10,7 +10,7 @@ set_clock_uncertainty 50 [get_clocks clk_i]
 set_clock_transition 20 [get_clocks clk_i]
 
 # Data ports
-# rst_ni gets its port delays from reset_delay.tcl once placement has
+# rst_ni gets its port delays from port_delay.tcl once placement has
 # buffered the reset net. Timed here, it would be one cell driving every
 # flop, and repair would size logic for a path that the tree replaces.
 set data_inputs {}
