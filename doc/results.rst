@@ -128,8 +128,14 @@ for late read errors chose to avoid.
   1:1:2:4 on the load and FMA loop, 0.3% on the throughput loop and 6.2% on
   the gather kernel, over three 50,000-cycle windows each, with the idle
   context's share taken up (100.3%, 96.7% and 99.3% of the four-context
-  total), met. The mixed kernels, without a target, were 45.6% (SEW 32
-  against SEW 64 loops) and 94.4% (gathers against the SEW 64 loop) off.
+  total), met. With two kernels over two 50,000-cycle windows the target is
+  missed. The SEW 32 loop on contexts 0 and 2 against the SEW 64 loop on 1
+  and 3 gives shares of 0.182, 0.091, 0.364 and 0.363 against 0.125, 0.125,
+  0.250 and 0.500 (45.6% off, context 0). Rename grants follow the weights,
+  but a SEW 32 micro-op or beat carries twice the elements. Gathers on 0 and
+  2 against the SEW 64 loop give 0.010, 0.220, 0.014 and 0.756 (94.4% off,
+  context 2). The read trackers bind there, and a gather brings one element
+  per beat where the loop brings eight and also multiplies and stores each.
 * Isolation (``make isolation``): the victim's 99th percentile is 1.50
   times its unloaded latency (172 against 115 cycles, 1.496 before
   rounding) beside three contexts of gathers, met with almost no margin, and
