@@ -27,6 +27,7 @@ package sph_tb_pkg;
     static string test_name = "unknown";
     static longint unsigned cycle = 0;
     static bit finished = 0;
+    static string misses[$];
 
     static function void info(string msg);
       $display("[%0d] %s", cycle, msg);
@@ -39,9 +40,20 @@ package sph_tb_pkg;
       $fatal(1);
     endfunction
 
+    // Record a missed rate target and let the test run on, so that its later checks still
+    // decide. The test then fails at its end with one line per miss that names the check.
+    static function void miss(string check, string msg);
+      if (finished) return;
+      misses.push_back($sformatf("check %s: %s", check, msg));
+    endfunction
+
     static function void pass();
       if (finished) return;
       finished = 1;
+      if (misses.size() != 0) begin
+        foreach (misses[i]) $display("TEST FAILED: %s: %s", test_name, misses[i]);
+        $fatal(1);
+      end
       $display("TEST PASSED: %s", test_name);
       $finish;
     endfunction

@@ -1027,7 +1027,7 @@ package sph_tests_review_pkg;
         sph_tb_log::fail("the scatter's line was released before the measurement ended");
       if (cores[0].done()) sph_tb_log::fail("context 0 finished with a scatter B still held");
       if (held_rate * 100.0 < free_rate * RatePercent)
-        sph_tb_log::fail($sformatf(
+        sph_tb_log::miss("gather_rate", $sformatf(
                          "gathers fell to %0.3f AR per cycle beside the held scatter, from %0.3f",
                          held_rate,
                          free_rate

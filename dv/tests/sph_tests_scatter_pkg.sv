@@ -553,11 +553,11 @@ package sph_tests_scatter_pkg;
       return real'(events) / real'(last - first + 1);
     endfunction
 
-    function void check_share(string what, real busy);
+    function void check_share(string check, string what, real busy);
       sph_tb_log::info($sformatf(
                        "drain rate: %s busy in %0.1f%% of the drain's cycles", what, 100.0 * busy));
       if (busy < target)
-        sph_tb_log::fail($sformatf(
+        sph_tb_log::miss(check, $sformatf(
                          "%s busy in %0.1f%% of the drain's cycles, below %0.0f%%",
                          what,
                          100.0 * busy,
@@ -584,15 +584,16 @@ package sph_tests_scatter_pkg;
           end
           sph_tb_log::info($sformatf(
                            "store %0d: %0d groups from cycle %0d to %0d", t, groups, first, last));
-          check_share($sformatf("sorter intake, store %0d", t), share(groups, first, last));
+          check_share("intake_rate", $sformatf("sorter intake, store %0d", t), share(
+                      groups, first, last));
         end
       end else begin
         for (int p = 0; p < NumPorts; p++) begin
           sph_tb_log::info(
               $sformatf(
               "port %0d: %0d W beats from cycle %0d to %0d", p, w_beats[p], w_first[p], w_last[p]));
-          check_share($sformatf("W channel of port %0d", p), share(w_beats[p], w_first[p], w_last[p]
-                      ));
+          check_share("w_rate", $sformatf("W channel of port %0d", p), share(
+                      w_beats[p], w_first[p], w_last[p]));
         end
       end
     endtask
