@@ -181,14 +181,14 @@ test-lane-group: $(addprefix test-lane-group-,$(BUILDS))
 $(addprefix test-lane-group-,$(BUILDS)): test-lane-group-%: $(LG_VECTORS)/fma.vec
 	@mkdir -p $(BUILD)/lane_group_tb_$*/obj $(COV_DAT_DIR)
 	@status=0; \
-	$(PYTHON) dv/run_tests.py --label lane-group-verilator-$* --list $(LG_TESTS) --known $(KNOWN) \
+	$(PYTHON) dv/run_tests.py --label lane-group-verilator-$* --variant $* --list $(LG_TESTS) --known $(KNOWN) \
 	  --seeds $(SEEDS) --jobs $(JOBS) --log-dir $(BUILD)/lane_group_tb_$*/verilator \
 	  --summary $(BUILD)/results/lane-group-verilator-$*.txt \
 	  --build "$(VERILATOR_LG) $(DEFINE_$*) $(call cov_build,$*) -Mdir $(BUILD)/lane_group_tb_$*/obj -o sim \
 	    -f $(LG_TB_F)" \
 	  --run "$(BUILD)/lane_group_tb_$*/obj/sim +test={test} +seed={seed} +vectors=$(LG_VECTORS) \
 	    +verilator+rand+reset+2 +verilator+seed+{seed} $(call cov_run,$*,lg-{test}-{seed})" || status=1; \
-	$(PYTHON) dv/run_tests.py --label lane-group-sim-$* --list $(LG_TESTS) --known $(KNOWN) \
+	$(PYTHON) dv/run_tests.py --label lane-group-sim-$* --variant $* --list $(LG_TESTS) --known $(KNOWN) \
 	  --seeds $(SEEDS) --jobs $(JOBS) --log-dir $(BUILD)/lane_group_tb_$*/sim \
 	  --summary $(BUILD)/results/lane-group-sim-$*.txt --build "true" \
 	  --run "$(call SIM_UNIT_RANDOM_RUN,sph_lane_group_tb,{seed},$(BUILD)/lane_group_tb_$*/cache,sph_lane_group) \
@@ -211,7 +211,7 @@ test-unit-%: UNIT_BUILD = $(word 2,$(subst -, ,$*))
 test-unit-%:
 	@mkdir -p $(BUILD)/$* $(COV_DAT_DIR)
 	@status=0; \
-	$(PYTHON) dv/run_tests.py --label $*-verilator --list dv/unit/$(UNIT)/list.txt --known $(KNOWN) \
+	$(PYTHON) dv/run_tests.py --label $*-verilator --variant $(UNIT_BUILD) --list dv/unit/$(UNIT)/list.txt --known $(KNOWN) \
 	  --seeds $(UNIT_SEEDS) --jobs $(JOBS) --log-dir $(BUILD)/$*/verilator_logs \
 	  --summary $(BUILD)/results/$*-verilator.txt \
 	  --build "$(VERILATOR_UNIT) $(DEFINE_$(UNIT_BUILD)) $(call cov_build,$(UNIT_BUILD)) \
@@ -220,7 +220,7 @@ test-unit-%:
 	  --run "$(BUILD)/$*/verilator/sim +test={test} +seed={seed} \
 	    +verilator+rand+reset+2 +verilator+seed+{seed} $(call cov_run,$(UNIT_BUILD),$(UNIT)-{test}-{seed})" \
 	  || status=1; \
-	$(PYTHON) dv/run_tests.py --label $*-sim --list dv/unit/$(UNIT)/list.txt --known $(KNOWN) \
+	$(PYTHON) dv/run_tests.py --label $*-sim --variant $(UNIT_BUILD) --list dv/unit/$(UNIT)/list.txt --known $(KNOWN) \
 	  --seeds $(UNIT_SEEDS) --jobs $(JOBS) --log-dir $(BUILD)/$*/sim_logs \
 	  --summary $(BUILD)/results/$*-sim.txt --build "true" \
 	  --run "$(call SIM_UNIT_RUN,$(UNIT_TOP_$(UNIT)),{seed},$(BUILD)/$*/cache) \
@@ -238,7 +238,7 @@ test-sim: $(addprefix test-sim-,$(BUILDS))
 
 $(addprefix test-verilator-,$(BUILDS)): test-verilator-%:
 	@mkdir -p $(COV_DAT_DIR)
-	$(PYTHON) dv/run_tests.py --label verilator-$* --list $(TESTS) --known $(KNOWN) \
+	$(PYTHON) dv/run_tests.py --label verilator-$* --variant $* --list $(TESTS) --known $(KNOWN) \
 	  --seeds $(SEEDS) --jobs $(JOBS) --log-dir $(BUILD)/verilator_$* --summary $(BUILD)/results/verilator-$*.txt \
 	  --build "$(VERILATOR_TB) $(call cov_build,$*) -Mdir $(BUILD)/verilator_$*/obj -o sim \
 	    -f $(RTL_$*) -f $(CHECK_F) -f $(MODELS_F) -f $(TB_F) $(TB_C)" \
@@ -246,7 +246,7 @@ $(addprefix test-verilator-,$(BUILDS)): test-verilator-%:
 	    +verilator+rand+reset+2 +verilator+seed+{seed} $(call cov_run,$*,top-{test}-{seed})"
 
 $(addprefix test-sim-,$(BUILDS)): test-sim-%:
-	$(PYTHON) dv/run_tests.py --label sim-$* --list $(TESTS) --known $(KNOWN) \
+	$(PYTHON) dv/run_tests.py --label sim-$* --variant $* --list $(TESTS) --known $(KNOWN) \
 	  --seeds $(SEEDS) --jobs $(JOBS) --log-dir $(BUILD)/sim_$* --summary $(BUILD)/results/sim-$*.txt \
 	  --build "true" \
 	  --run "$(call SIM_RUN,{seed},$(BUILD)/sim_$*/cache) -f $(RTL_$*) -f $(CHECK_F) \
@@ -259,7 +259,7 @@ coalescing:
 	@mkdir -p $(COALESCING_DIR)
 	$(PYTHON) dv/tests/gen_csr_streams.py --out $(COALESCING_DIR)/streams.hex
 	@echo mem_coalescing > $(COALESCING_DIR)/list.txt
-	@$(PYTHON) dv/run_tests.py --label coalescing --list $(COALESCING_DIR)/list.txt --seeds 1 --jobs 1 \
+	@$(PYTHON) dv/run_tests.py --label coalescing --variant large --list $(COALESCING_DIR)/list.txt --seeds 1 --jobs 1 \
 	  --log-dir $(COALESCING_DIR) --timeout 3600 \
 	  --build "true" \
 	  --run "$(call SIM_RUN,{seed},$(COALESCING_DIR)/cache) -f $(RTL_large) -f $(CHECK_F) \

@@ -19,9 +19,23 @@ random register state, with assertions on, and ends under a cycle watchdog.
 ``make test`` runs the lists ``dv/tests/list*.txt`` on seed 1. The
 cross-lane tests (``dv/tests/list_xlu.txt``) predict the results of the
 instructions that the reference model does not cover yet from the model's
-register state, through the test's ``predict`` hook. Tests that
-are known to fail are listed with their reason in
-``dv/tests/known_issues.txt`` and in the README, and do not fail the target.
+register state, through the test's ``predict`` hook.
+
+Tests that are known to fail are listed with their reason in
+``dv/tests/known_issues.txt`` and in the README. Each line gives the test,
+the build it fails on (``build=large``, ``build=small`` or ``build=both``)
+and, where one rate target is missed, the check that misses it
+(``check=intake_rate``). A test that misses a rate records the miss and
+runs on, so its memory, register and other checks still decide, and then
+ends with one failure line per miss that names the check, for example
+``TEST FAILED: scatter_rate: check intake_rate: ...``. The rate checks are
+``intake_rate`` (``scatter_rate``), ``w_rate`` (``scatter_lines_rate`` and
+``strided_store_rate``) and ``gather_rate`` (``sorter_hold_rate``). A
+failure counts as known, and does not fail the target, only when its test,
+build and check match a line and no other check, assertion, time-out or
+crash was reported. Every run of ``dv/run_tests.py`` is told its build
+(``--variant``). A listed test that passes is reported as passing. Mutant
+and coverage rows of the file give no build or check.
 
 Directed tests
 --------------
@@ -821,8 +835,9 @@ The sorter and the load path of the load-store queue have testbenches of
 their own, written from the interface and microarchitecture guides. ``make
 test-isc`` and ``make test-lsq-load`` build each on both builds and run its
 list (``dv/unit/isc/list.txt``, ``dv/unit/lsq_load/list.txt``) in Verilator
-and in the simulator. ``make test`` runs both, and a test named in
-``dv/tests/known_issues.txt`` does not fail the target.
+and in the simulator. ``make test`` runs both, and a failure listed in
+``dv/tests/known_issues.txt`` for that test and build does not fail the
+target.
 
 The sorter testbench (``dv/unit/isc``) drives ``sph_isc`` alone. Its model
 sorts each group by address, keeps only the highest element of a duplicate

@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import os
 import pathlib
+import re
 import shlex
 import subprocess
 import sys
@@ -28,15 +29,59 @@ def read_lists(paths, default_seeds):
     return runs
 
 
+KNOWN_FIELDS = ("build", "check")
+KNOWN_BUILDS = ("large", "small", "both")
+
+# Lines that report an error, other than the test's own verdict
+ERROR_WORDS = re.compile(r"error|fatal|assert", re.IGNORECASE)
+VERDICT_SOURCE = "sph_tb_pkg.sv"
+
+
 def read_known(path):
+    """Each line names a test or row id, then optional build= and check= fields, then the reason"""
     known = {}
     if path and pathlib.Path(path).exists():
-        for line in pathlib.Path(path).read_text().splitlines():
+        for number, line in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
             line = line.strip()
-            if line and not line.startswith("#"):
-                name, _, reason = line.partition(" ")
-                known[name] = reason.strip()
+            if not line or line.startswith("#"):
+                continue
+            fields = line.split()
+            entry = {"build": "", "check": ""}
+            rest = fields[1:]
+            while rest and rest[0].partition("=")[0] in KNOWN_FIELDS and "=" in rest[0]:
+                key, _, value = rest.pop(0).partition("=")
+                entry[key] = value
+            if entry["build"] not in ("",) + KNOWN_BUILDS or not rest:
+                sys.exit(f"{path}:{number}: cannot parse '{line}'")
+            entry["reason"] = " ".join(rest)
+            known.setdefault(fields[0], []).append(entry)
     return known
+
+
+def listed(known, test, variant):
+    """Entries of a test that apply to this build. An entry without a build excuses no test."""
+    return [e for e in known.get(test, []) if e["build"] in (variant, "both")]
+
+
+def excused(entries, test, code, text):
+    """The entry that makes this failure a known one, or None.
+
+    An entry with a check excuses only a run that ended on the test's own verdict, in which every
+    failure line names that check and nothing else reported an error.
+    """
+    lines = [l.strip() for l in text.splitlines()]
+    failures = [l for l in lines if l.startswith("TEST FAILED")]
+    errors = [l for l in lines if not l.startswith("TEST FAILED") and ERROR_WORDS.search(l)
+              and VERDICT_SOURCE not in l]
+    for entry in entries:
+        if not entry["check"]:
+            return entry
+        prefix = f"TEST FAILED: {test}: check {entry['check']}: "
+        if isinstance(code, str) or code == 0 or errors or not failures:
+            continue
+        if all(l.startswith(prefix) for l in failures):
+            return entry
+    return None
 
 
 def run_one(run_cmd, test, seed, log_dir, timeout):
@@ -57,7 +102,7 @@ def run_one(run_cmd, test, seed, log_dir, timeout):
         lines = [l for l in text.splitlines() if "TEST FAILED" in l or "Error" in l
                  or "error" in l or "Assertion" in l]
         reason = lines[0].strip() if lines else f"exit {code}, no pass line"
-    return test, seed, passed, reason, time.time() - start, log
+    return test, seed, passed, reason, time.time() - start, log, code, text
 
 
 def write_summary(path, passed, failed):
@@ -69,6 +114,8 @@ def write_summary(path, passed, failed):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--label", required=True)
+    parser.add_argument("--variant", required=True, choices=("large", "small"),
+                        help="build of the design under test, to match known issues")
     parser.add_argument("--build", required=True, help="command that builds the testbench")
     parser.add_argument("--run", required=True, help="command with {test} and {seed}")
     parser.add_argument("--list", required=True, nargs="+")
@@ -103,18 +150,22 @@ def main():
         futures = [pool.submit(run_one, args.run, t, s, log_dir, args.timeout)
                    for t, s in runs]
         for fut in concurrent.futures.as_completed(futures):
-            test, seed, ok, reason, secs, log = fut.result()
+            test, seed, ok, reason, secs, log, code, text = fut.result()
+            entries = listed(known, test, args.variant)
+            entry = None if ok else excused(entries, test, code, text)
             if ok:
                 passed += 1
-                note = "  (listed as a known issue, now passes)" if test in known else ""
+                note = "  (listed as a known issue, now passes)" if entries else ""
                 print(f"[{args.label}] PASS {test} seed {seed} {secs:.0f}s{note}", flush=True)
-            elif test in known:
+            elif entry:
                 known_failed += 1
-                print(f"[{args.label}] KNOWN FAIL {test} seed {seed}: {known[test]} ({log})",
+                print(f"[{args.label}] KNOWN FAIL {test} seed {seed}: {entry['reason']} ({log})",
                       flush=True)
             else:
                 failed += 1
-                print(f"[{args.label}] FAIL {test} seed {seed}: {reason} ({log})", flush=True)
+                checks = ", ".join(e["check"] for e in entries)
+                note = f" (listed as a known issue of check {checks} only)" if entries else ""
+                print(f"[{args.label}] FAIL {test} seed {seed}: {reason}{note} ({log})", flush=True)
 
     if passed + failed + known_failed == 0:
         print(f"[{args.label}] no test ran")
