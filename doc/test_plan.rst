@@ -587,11 +587,11 @@ On this release's RTL the small build in the simulator (seed 1) passes
 ``sorter_store_strided``, ``scatter_zero_fill``, ``flush_busy_front`` and
 ``fault_mid_vector``. ``merge_elemops`` passes in the simulator on both
 builds (seed 1), now that the second micro-op of each merge counts nothing
-in ELEMOPS. On the RTL
-before this release's merges the small build in Verilator passed
-``ctx_disable`` and ``sorter_hold_rate`` (the gathers kept 0.532 AR per cycle
-beside the held scatter against 0.536 alone, 99.2%). The large build and the
-other seeds run in CI.
+in ELEMOPS. ``sorter_hold_rate`` passes on the large build in the
+simulator (1.659 AR per cycle beside the held scatter against 1.661 alone,
+99.8%) and misses its ``gather_rate`` check on the small build (56.6% in
+Verilator, 58.1% in the simulator), a listed known issue. The large build
+and the other seeds run in CI.
 The ``fred_random`` and ``fred_two_ctx`` results above were taken while the
 model added ``vfredusum`` in element order, before the tree order, and have
 not been repeated against the tree-ordered model.
