@@ -103,7 +103,12 @@ hold by 136 ps at the slow corner, with 10,854 hold endpoints and the
 repair's buffer limit reached.
 Hold is repaired to 20 ps of slack (``HOLD_SLACK_MARGIN``), because the
 extraction after routing moves hold slack by a few ps against the estimate
-that repair works on.
+that repair works on. The hook after clock tree synthesis
+(``syn/pnr/hold_repair.tcl``) repairs hold a second time with up to 60% more
+buffers. In ``sph_ctu`` the 50 ps clock uncertainty makes the short
+feedback path of nearly every ROB register a hold endpoint (10,841 after
+clock tree synthesis), and the flow's own repair stops at its buffer
+limit.
 
 The register-file macro (``fakeregfile_128x64``) reaches the flow through
 the RAM wrapper, with its LEF in ``ADDITIONAL_LEFS`` and its Liberty in

@@ -36,4 +36,5 @@ export HOLD_SLACK_MARGIN = 20
 
 # Hooks
 export PRE_CTS_TCL = $(PNR_CONFIG_DIR)port_delay.tcl
+export POST_CTS_TCL = $(PNR_CONFIG_DIR)hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)signoff.tcl
