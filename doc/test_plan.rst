@@ -112,6 +112,15 @@ Directed tests
        sees its data, and a FENCE completes only after the B
    * - ``store_slverr``
      - SLVERR on B after commit: error output, error status and store_err
+   * - ``store_err_two_ports``
+     - With every context enabled and its interrupt on, a one-element
+       ``vse64.v`` of the last context on port 0 and one of context 0 on the
+       last port get SLVERR and DECERR, and their B responses are held and
+       then handshaken on the same edge (back to back on the small build's
+       one port). Twelve cycles later both contexts must show ERR_STATUS,
+       ERR_ADDR at the burst's line, ``vpu_core_error_o``, their IRQ_STATUS
+       bits and ``store_err`` on the next ``csrr``. Two rounds, with the
+       responses swapped
    * - ``all_ctx``
      - Every context runs the main path at once on disjoint windows
    * - ``random_stream``

@@ -18,6 +18,7 @@ dv/tests/sph_tests_prog_pkg.sv
 dv/tests/sph_tests_xlu_directed_pkg.sv
 dv/tests/sph_tests_review_pkg.sv
 dv/tests/sph_tests_fred_pkg.sv
+dv/tests/sph_tests_corner_pkg.sv
 dv/tests/sph_tests_fsum_pkg.sv
 dv/tests/sph_tests_drain_copy_pkg.sv
 dv/tb/sph_tb.sv

@@ -59,6 +59,7 @@ module sph_tb;
     if (test == null) test = sph_tests_fsum_pkg::sph_tests_create(name, tb_if);
     if (test == null) test = sph_tests_drain_copy_pkg::sph_tests_create(name, tb_if);
     if (test == null) test = sph_tests_fred_pkg::sph_tests_create(name, tb_if);
+    if (test == null) test = sph_tests_corner_pkg::sph_tests_create(name, tb_if);
     if (test == null) begin
       $display("TEST FAILED: %s: no such test", name);
       $fatal(1);
