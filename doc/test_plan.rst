@@ -121,6 +121,15 @@ Directed tests
        ERR_ADDR at the burst's line, ``vpu_core_error_o``, their IRQ_STATUS
        bits and ``store_err`` on the next ``csrr``. Two rounds, with the
        responses swapped
+   * - ``rs_limit_lowered``
+     - Twelve ``vfmacc.vv`` at SEW 64 and LMUL 8 on context 0, with its RS
+       limit written to minimum 2 and cap 0 four cycles after the first is
+       accepted. Every result must match the reference model, with no
+       assertion
+   * - ``rs_limits_random``
+     - Every context runs random loads, stores and ``vfmacc.vv`` at LMUL 1
+       to 8 while RS minimums and caps are lowered and raised at random
+       times, with every result checked. Seeds 1 and 2
    * - ``all_ctx``
      - Every context runs the main path at once on disjoint windows
    * - ``random_stream``

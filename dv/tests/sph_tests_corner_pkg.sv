@@ -261,13 +261,179 @@ package sph_tests_corner_pkg;
     endtask
   endclass
 
+  // RS limits written while FMAs dispatch
+  class sph_test_rs_limit_base extends sph_tb_test;
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+      arith_extended_legal = 1;
+    endfunction
+
+    static function bit [31:0] rs_value(int minimum, int cap);
+      return {19'h0, 5'(cap), 3'h0, 5'(minimum)};
+    endfunction
+
+    // Moderate FP values, so that long accumulations stay finite
+    function void preload_moderate(longint unsigned addr, longint unsigned count);
+      for (longint unsigned i = 0; i < count; i++) begin
+        longint unsigned value = {$urandom(), $urandom()};
+        value[62:52] = 11'(1023 - 4 + $urandom_range(4, 0));
+        preload_elem(addr + i * 8, 64, value);
+      end
+    endfunction
+
+    task write_rs(int ctx, int minimum, int cap);
+      apb.write(ctx_reg(ctx, RegRs), rs_value(minimum, cap));
+      apb.check(ctx_reg(ctx, RegRs), rs_value(minimum, cap), 32'h1F1F);
+    endtask
+  endclass
+
+  // Lower context 0's RS limit to minimum 2, cap 0 while twelve vfmacc.vv dispatch
+  class sph_test_rs_limit_lowered extends sph_test_rs_limit_base;
+    localparam int Fmas = 12;
+    localparam int WriteDelay = 4;
+
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    virtual function void build();
+      longint unsigned base = ctx_base(0);
+      use_ctx(0, base, base + WinSize);
+      cores[0].gap_pct = 0;
+      cores[0].cmpl_ready_pct = 100;
+      preload_moderate(base, 3 * vlmax(64, 8));
+      add(0, rvv::vsetvli(5, 10, 64, 8), vlmax(64, 8));
+      add(0, rvv::vle(64, 8, 11), base);
+      add(0, rvv::vle(64, 16, 11), base + group_bytes(8));
+      add(0, rvv::vle(64, 24, 11), base + 2 * group_bytes(8));
+    endfunction
+
+    virtual task body();
+      int first;
+      int accepted;
+      start_cores();
+      wait_cores();
+
+      // Queue the FMAs and lower the limit four cycles after the first is accepted
+      first = cores[0].prog.size();
+      for (int i = 0; i < Fmas; i++)
+        add(0, rvv::vfmacc_vv(16, 24, 8), 0, 0, 0, $urandom_range(4, 0));
+      sph_tb_log::info($sformatf("%0d vfmacc.vv at LMUL 8 queued", Fmas));
+      while (!cores[0].accept_cycle.exists(first)) @(posedge vif.clk);
+      wait_cycles(WriteDelay);
+      accepted = cores[0].next - first;
+      write_rs(0, 2, 0);
+      sph_tb_log::info($sformatf(
+                       "RS of context 0 set to minimum 2, cap 0, %0d of %0d %s",
+                       accepted,
+                       Fmas,
+                       "vfmacc.vv accepted when the write started"
+                       ));
+      wait_cores();
+      sph_tb_log::info("every vfmacc.vv completed under the lowered limit");
+      add_dump(0, ctx_base(0) + WinSize - dump_bytes());
+      wait_cores();
+    endtask
+  endclass
+
+  // RS limits lowered and raised at random times under FMA and load traffic of every context
+  class sph_test_rs_limits_random extends sph_test_rs_limit_base;
+    localparam int Steps = 80;
+    localparam longint unsigned DstOffset = 64'h4_0000;
+    bit writer_done;
+
+    function new(string name, virtual sph_tb_if vif);
+      super.new(name, vif);
+    endfunction
+
+    function void add_program(int ctx);
+      longint unsigned base = ctx_base(ctx);
+      int lmul = 8;
+      preload_moderate(base, 4 * vlmax(64, 8));
+      add(ctx, rvv::vsetvli(5, 10, 64, lmul), vlmax(64, lmul));
+      add(ctx, rvv::vle(64, 8, 11), base);
+      add(ctx, rvv::vle(64, 16, 11), base + group_bytes(8));
+      add(ctx, rvv::vle(64, 24, 11), base + 2 * group_bytes(8));
+      for (int step = 0; step < Steps; step++) begin
+        int pick = $urandom_range(99, 0);
+        longint unsigned src = base + longint'($urandom_range(3, 0)) * group_bytes(8);
+        if (pick < 10) begin
+          int lmuls[4] = '{1, 2, 4, 8};
+          lmul = lmuls[$urandom_range(3, 0)];
+          add(ctx, rvv::vsetvli(5, 10, 64, lmul), longint'($urandom_range(int'(vlmax(64, lmul)), 1
+              )));
+        end else if (pick < 30) begin
+          add(ctx, rvv::vle(64, 8, 11), src);
+        end else if (pick < 40) begin
+          add(ctx, rvv::vse(64, 16, 12), base + DstOffset + longint'(step) * group_bytes(8));
+        end else if (pick < 50) begin
+          add(ctx, rvv::vfmacc_vv(24, 16, 8), 0, 0, 0, $urandom_range(4, 0));
+        end else begin
+          add(ctx, rvv::vfmacc_vv(16, 24, 8), 0, 0, 0, $urandom_range(4, 0));
+        end
+      end
+    endfunction
+
+    virtual function void build();
+      foreach (ctx_used[c]) begin
+        use_ctx(c, ctx_base(c), ctx_base(c) + WinSize);
+        add_program(c);
+      end
+    endfunction
+
+    // Minimums of 1 to 3 keep the enabled sum within a bank, and a minimum of 1 keeps progress
+    task move_limits();
+      int writes = 0;
+      while (!cores_done()) begin
+        int ctx = $urandom_range(NumCtx - 1, 0);
+        bit lower = $urandom_range(1, 0);
+        int minimum = lower ? $urandom_range(2, 1) : $urandom_range(3, 2);
+        int cap = lower ? $urandom_range(2, 0) : $urandom_range(14, 6);
+        wait_cycles($urandom_range(200, 10));
+        write_rs(ctx, minimum, cap);
+        writes++;
+        sph_tb_log::info($sformatf(
+                         "RS of context %0d %s to minimum %0d, cap %0d",
+                         ctx,
+                         lower ? "lowered" : "raised",
+                         minimum,
+                         cap
+                         ));
+      end
+      sph_tb_log::info($sformatf("%0d RS limit writes under traffic", writes));
+      writer_done = 1;
+    endtask
+
+    virtual task body();
+      writer_done = 0;
+      start_cores();
+      fork
+        move_limits();
+      join_none
+      wait_cores();
+      wait (writer_done);
+      foreach (ctx_used[c]) add_dump(c, ctx_base(c) + WinSize - dump_bytes());
+      wait_cores();
+    endtask
+  endclass
+
   // Test names
   function automatic sph_tb_test sph_tests_create(string name, virtual sph_tb_if vif);
-    sph_test_store_err_pair store_err_pair;
+    sph_test_store_err_pair   store_err_pair;
+    sph_test_rs_limit_lowered rs_limit_lowered;
+    sph_test_rs_limits_random rs_limits_random;
     case (name)
       "store_err_two_ports": begin
         store_err_pair = new(name, vif);
         return store_err_pair;
+      end
+      "rs_limit_lowered": begin
+        rs_limit_lowered = new(name, vif);
+        return rs_limit_lowered;
+      end
+      "rs_limits_random": begin
+        rs_limits_random = new(name, vif);
+        return rs_limits_random;
       end
       default: return null;
     endcase
