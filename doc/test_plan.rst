@@ -130,6 +130,10 @@ Directed tests
      - Every context runs random loads, stores and ``vfmacc.vv`` at LMUL 1
        to 8 while RS minimums and caps are lowered and raised at random
        times, with every result checked. Seeds 1 and 2
+   * - ``gather_one_line_ei64``, ``gather_one_line_ei32``
+     - A ``vluxei64.v`` and a ``vluxei32.v`` at SEW 64 and vl 16 whose
+       indices all fall in one 64-byte line, with 80 cycles of memory
+       latency, must make exactly one AR request and load the model's data
    * - ``all_ctx``
      - Every context runs the main path at once on disjoint windows
    * - ``random_stream``

@@ -417,11 +417,93 @@ package sph_tests_corner_pkg;
     endtask
   endclass
 
+  // A gather of 16 elements in one 64-byte line must make one read request
+  class sph_test_gather_one_line extends sph_tb_test;
+    int ieew;
+    bit counting = 0;
+    longint unsigned ar_addr[$];
+    int ar_len[$];
+    localparam int Elements = 16;
+    localparam int Latency = 80;
+    localparam longint unsigned TableOffset = 64'h2_0000;
+    localparam longint unsigned OutOffset = 64'h4_0000;
+
+    function new(string name, virtual sph_tb_if vif, int ieew);
+      super.new(name, vif);
+      this.ieew = ieew;
+    endfunction
+
+    virtual function void build();
+      longint unsigned base = ctx_base(0);
+      longint unsigned line = base + TableOffset + LineBytes * longint'($urandom_range(63, 0));
+      mem_extended_legal = 1;
+      use_ctx(0, base, base + WinSize);
+      foreach (ports[p]) begin
+        ports[p].lat_min = Latency;
+        ports[p].lat_max = Latency;
+      end
+      preload_bytes(base + TableOffset, 64 * LineBytes);
+      for (int i = 0; i < Elements; i++)
+      preload_elem(base + i * (ieew / 8), ieew,
+                   line - (base + TableOffset) + 8 * longint'($urandom_range(7, 0)));
+      sph_tb_log::info($sformatf("16 indices at EEW %0d, all in the line at 0x%0h", ieew, line));
+      add(0, rvv::vsetvli(5, 10, ieew, 1), Elements);
+      add(0, rvv::vle(ieew, 8, 11), base);
+    endfunction
+
+    task watch_ar();
+      forever begin
+        @(negedge vif.clk);
+        if (!counting) continue;
+        foreach (ports[p]) begin
+          if (vif.vpu_mem_ar_valid[p] && vif.mem_vpu_ar_ready[p]) begin
+            ar_addr.push_back(vif.vpu_mem_ar[p].addr);
+            ar_len.push_back(int'(vif.vpu_mem_ar[p].len));
+          end
+        end
+      end
+    endtask
+
+    virtual task body();
+      longint unsigned base = ctx_base(0);
+      fork
+        watch_ar();
+      join_none
+      start_cores();
+      wait_cores();
+
+      // Count the gather's read requests alone
+      sph_tb_log::info("indices loaded, gather issued");
+      counting = 1;
+      add(0, rvv::vsetvli(5, 10, 64, 1), Elements);
+      add(0, rvv::vluxei(ieew, 16, 11, 8), base + TableOffset);
+      wait_cores();
+      counting = 0;
+      foreach (ar_addr[i])
+        sph_tb_log::info($sformatf("gather AR %0d at 0x%0h len %0d", i, ar_addr[i], ar_len[i]));
+      add(0, rvv::vse(64, 16, 12), base + OutOffset);
+      wait_cores();
+    endtask
+
+    virtual task final_checks();
+      sph_tb_log::info(
+          $sformatf(
+          "vluxei%0d.v of 16 elements in one line made %0d AR requests", ieew, ar_addr.size()));
+      if (ar_addr.size() != 1)
+        sph_tb_log::fail($sformatf(
+                         "vluxei%0d.v of 16 elements in one line made %0d AR requests, expected 1",
+                         ieew,
+                         ar_addr.size()
+                         ));
+    endtask
+  endclass
+
   // Test names
   function automatic sph_tb_test sph_tests_create(string name, virtual sph_tb_if vif);
     sph_test_store_err_pair   store_err_pair;
     sph_test_rs_limit_lowered rs_limit_lowered;
     sph_test_rs_limits_random rs_limits_random;
+    sph_test_gather_one_line  gather_one_line;
     case (name)
       "store_err_two_ports": begin
         store_err_pair = new(name, vif);
@@ -434,6 +516,14 @@ package sph_tests_corner_pkg;
       "rs_limits_random": begin
         rs_limits_random = new(name, vif);
         return rs_limits_random;
+      end
+      "gather_one_line_ei64": begin
+        gather_one_line = new(name, vif, 64);
+        return gather_one_line;
+      end
+      "gather_one_line_ei32": begin
+        gather_one_line = new(name, vif, 32);
+        return gather_one_line;
       end
       default: return null;
     endcase
