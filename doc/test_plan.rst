@@ -126,6 +126,28 @@ Directed tests
        sees its data, and a FENCE completes only after the B
    * - ``store_slverr``
      - SLVERR on B after commit: error output, error status and store_err
+   * - ``store_err_two_ports``
+     - With every context enabled and its interrupt on, a one-element
+       ``vse64.v`` of the last context on port 0 and one of context 0 on the
+       last port get SLVERR and DECERR, and their B responses are held and
+       then handshaken on the same edge (back to back on the small build's
+       one port). Twelve cycles later both contexts must show ERR_STATUS,
+       ERR_ADDR at the burst's line, ``vpu_core_error_o``, their IRQ_STATUS
+       bits and ``store_err`` on the next ``csrr``. Two rounds, with the
+       responses swapped
+   * - ``rs_limit_lowered``
+     - Twelve ``vfmacc.vv`` at SEW 64 and LMUL 8 on context 0, with its RS
+       limit written to minimum 2 and cap 0 four cycles after the first is
+       accepted. Every result must match the reference model, with no
+       assertion
+   * - ``rs_limits_random``
+     - Every context runs random loads, stores and ``vfmacc.vv`` at LMUL 1
+       to 8 while RS minimums and caps are lowered and raised at random
+       times, with every result checked. Seeds 1 and 2
+   * - ``gather_one_line_ei64``, ``gather_one_line_ei32``
+     - A ``vluxei64.v`` and a ``vluxei32.v`` at SEW 64 and vl 16 whose
+       indices all fall in one 64-byte line, with 80 cycles of memory
+       latency, must make exactly one AR request and load the model's data
    * - ``all_ctx``
      - Every context runs the main path at once on disjoint windows
    * - ``random_stream``
