@@ -99,8 +99,7 @@ def run_one(run_cmd, test, seed, log_dir, timeout):
     passed = code == 0 and f"TEST PASSED: {test}" in text and "TEST FAILED" not in text
     reason = ""
     if not passed:
-        lines = [l for l in text.splitlines() if "TEST FAILED" in l or "Error" in l
-                 or "error" in l or "Assertion" in l]
+        lines = [l for l in text.splitlines() if "TEST FAILED" in l or ERROR_WORDS.search(l)]
         reason = lines[0].strip() if lines else f"exit {code}, no pass line"
     return test, seed, passed, reason, time.time() - start, log, code, text
 
