@@ -51,15 +51,24 @@ module sph_lsq_rdidx
   localparam int StepW = 3;
   localparam int Steps = 1 << StepW;
   localparam int SlotW = $clog2(IdxJobSlots);
-  localparam int RamDepth = NumCtx * IdxJobSlots * Steps;
-  localparam int RamAddrW = $clog2(RamDepth);
   localparam int RegLog = $clog2(RegBytes);
   localparam int RowBytes = RowW / 8;
   localparam int RowLog = $clog2(RowBytes);
-  localparam int GroupLogMax = $clog2(SorterWidth);
+  localparam int GroupLog = $clog2(SorterWidth);
   localparam int PipeCntW = 2;
 
+  // Index RAM banks
+  // Each row of a group of 64-bit indices has a bank of its own, so one read returns the group.
+  localparam int Banks = (SorterWidth * 8 > RowBytes) ? SorterWidth * 8 / RowBytes : 1;
+  localparam int BankLog = $clog2(Banks);
+  localparam int ReadW = Banks * RowW;
+  localparam int ReadLog = RowLog + BankLog;
+  localparam int ReadStepW = StepW - BankLog;
+  localparam int RamDepth = NumCtx * IdxJobSlots * Steps / Banks;
+  localparam int RamAddrW = $clog2(RamDepth);
+
   typedef logic [StepW-1:0] step_t;
+  typedef logic [ReadStepW-1:0] read_step_t;
   typedef logic [SlotW-1:0] slot_t;
   typedef logic [RamAddrW-1:0] ram_addr_t;
 
@@ -73,7 +82,6 @@ module sph_lsq_rdidx
     logic idx64;
     logic [4:0] offset;
     vl_t elem0;
-    logic [GroupLogMax:0] width;
     logic [SorterWidth-1:0] mask;
   } grp_meta_t;
 
@@ -122,8 +130,12 @@ module sph_lsq_rdidx
     return RowLog - (idx64 ? 3 : 2);
   endfunction
 
-  function automatic int group_log(input logic idx64);
-    return (row_elem_log(idx64) < GroupLogMax) ? row_elem_log(idx64) : GroupLogMax;
+  function automatic int read_elem_log(input logic idx64);
+    return ReadLog - (idx64 ? 3 : 2);
+  endfunction
+
+  function automatic int group_rows(input logic idx64);
+    return (row_elem_log(idx64) < GroupLog) ? 1 << (GroupLog - row_elem_log(idx64)) : 1;
   endfunction
 
   // Drop the whole pipeline of a flushed context
@@ -172,31 +184,39 @@ module sph_lsq_rdidx
   logic [NumCtx-1:0] want;
   logic [NumCtx-1:0] dead;
   logic [NumCtx-1:0] grp_last;
-  step_t [NumCtx-1:0] want_step;
+  read_step_t [NumCtx-1:0] want_step;
   grp_meta_t [NumCtx-1:0] want_meta;
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       int e_log;
       int k_log;
-      int g_log;
       logic [VlW+1:0] uop_lo;
       logic [VlW+1:0] uop_hi;
       logic [VlW+1:0] grp_elem;
       logic [StepW:0] groups;
+      step_t first_step;
       logic present;
       logic room;
       logic mask_ok;
       e_log = elem_log(desc_q[c].eew64);
-      k_log = row_elem_log(desc_q[c].idx64);
-      g_log = group_log(desc_q[c].idx64);
+      k_log = read_elem_log(desc_q[c].idx64);
       uop_lo = (VlW + 2)'(uop_q[c]) << e_log;
       uop_hi = ((VlW + 2)'(uop_q[c]) + 1'b1) << e_log;
       dead[c] = ((VlW + 2)'(desc_q[c].vl) <= uop_lo) || ((VlW + 2)'(desc_q[c].vstart) >= uop_hi);
-      groups = (StepW + 1)'(1 << (e_log - g_log));
+      groups = (StepW + 1)'(1 << (e_log - GroupLog));
       grp_last[c] = (grp_q[c] + 1'b1 == groups);
-      grp_elem = (VlW + 2)'(grp_q[c]) << g_log;
-      want_step[c] = step_t'(grp_elem >> k_log);
-      present = (arrived_q[c][rd_slot_q[c]][want_step[c]] == '1);
+      grp_elem = (VlW + 2)'(grp_q[c]) << GroupLog;
+      want_step[c] = read_step_t'(grp_elem >> k_log);
+
+      // Wait for every row of the group
+      first_step = step_t'(grp_elem >> row_elem_log(desc_q[c].idx64));
+      present = 1'b1;
+      for (int r = 0; r < Banks; r++) begin
+        if (r < group_rows(desc_q[c].idx64)) begin
+          present &= (arrived_q[c][rd_slot_q[c]][first_step+step_t'(r)] == '1);
+        end
+      end
+
       room = ((SortCntW + 1)'(held_i[c]) + (SortCntW + 1)'(in_pipe[c])) < (SortCntW + 1)'(SortBufDepth);
       mask_rob_o[c] = ent_rob_i[c][moq_q[c]][uop_q[c]];
       mask_ok = !desc_q[c].masked || mask_ready_i[c];
@@ -209,7 +229,6 @@ module sph_lsq_rdidx
       want_meta[c].idx64 = desc_q[c].idx64;
       want_meta[c].offset = 5'(grp_elem & ((VlW + 2)'(1 << k_log) - 1'b1));
       want_meta[c].elem0 = vl_t'(uop_lo + grp_elem);
-      want_meta[c].width = (GroupLogMax + 1)'(1 << g_log);
       want_meta[c].mask = desc_q[c].masked ? SorterWidth'(mask_bits_i[c] >> grp_elem) : '1;
     end
   end
@@ -267,10 +286,11 @@ module sph_lsq_rdidx
     end
   end
 
-  // Index row buffers, one per lane group
-  logic [NumLg-1:0] ram_wr_en;
+  // Index row buffers, one per lane group and bank
+  logic [NumLg-1:0] row_live;
+  logic [Banks-1:0][NumLg-1:0] ram_wr_en;
   ram_addr_t [NumLg-1:0] ram_wr_addr;
-  lg_row_data_t [NumLg-1:0] ram_rd_data;
+  lg_row_data_t [Banks-1:0][NumLg-1:0] ram_rd_data;
   logic ram_rd_en;
   ram_addr_t ram_rd_addr;
 
@@ -279,44 +299,49 @@ module sph_lsq_rdidx
   assign ram_rd_addr = advance ? issue_addr : a_addr_q;
 
   for (genvar g = 0; g < NumLg; g++) begin : gen_lg
-    logic live;
-    ctx_t ctx;
+    ctx_t  ctx;
+    step_t step;
     assign ctx = xfer_i[g].ctx;
-    assign live = xfer_i[g].valid && (xfer_i[g].kind == XferIndex) && !flush_i[ctx]
+    assign step = wr_step_q[ctx][g];
+    assign row_live[g] = xfer_i[g].valid && (xfer_i[g].kind == XferIndex) && !flush_i[ctx]
         && (xfer_i[g].epoch == epoch_i[ctx]) && load_rob_q[ctx][xfer_i[g].rob];
-    assign ram_wr_en[g] = live;
-    assign ram_wr_addr[g] = ram_addr_t'({ctx, wr_slot_q[ctx][g], wr_step_q[ctx][g]});
+    assign ram_wr_addr[g] = ram_addr_t'({ctx, wr_slot_q[ctx][g], read_step_t'(step >> BankLog)});
 
-    sph_ram_1r1w #(
-        .Depth      (RamDepth),
-        .Width      (LgRowW),
-        .CompareLate(1'b1)
-    ) u_idx_ram (
-        .clk_i    (clk_i),
-        .rd_en_i  (ram_rd_en),
-        .rd_addr_i(ram_rd_addr),
-        .rd_data_o(ram_rd_data[g]),
-        .wr_en_i  (ram_wr_en[g]),
-        .wr_addr_i(ram_wr_addr[g]),
-        .wr_data_i(xfer_i[g].data)
-    );
+    for (genvar b = 0; b < Banks; b++) begin : gen_bank
+      assign ram_wr_en[b][g] = row_live[g] && ((int'(step) & (Banks - 1)) == b);
+
+      sph_ram_1r1w #(
+          .Depth      (RamDepth),
+          .Width      (LgRowW),
+          .CompareLate(1'b1)
+      ) u_idx_ram (
+          .clk_i    (clk_i),
+          .rd_en_i  (ram_rd_en),
+          .rd_addr_i(ram_rd_addr),
+          .rd_data_o(ram_rd_data[b][g]),
+          .wr_en_i  (ram_wr_en[b][g]),
+          .wr_addr_i(ram_wr_addr[g]),
+          .wr_data_i(xfer_i[g].data)
+      );
+    end
   end
 
   // Add the base to every index
-  // A group narrower than the sorter keeps each element at its number modulo the sorter width.
   logic [SorterWidth-1:0][XlenW-1:0] b_addr_d;
   always_comb begin
-    logic [RowW-1:0] row;
-    for (int g = 0; g < NumLg; g++) row[g*LgRowW+:LgRowW] = ram_rd_data[g];
+    logic [ReadW-1:0] row;
+    for (int b = 0; b < Banks; b++) begin
+      for (int g = 0; g < NumLg; g++) row[(b*NumLg+g)*LgRowW+:LgRowW] = ram_rd_data[b][g];
+    end
     for (int i = 0; i < SorterWidth; i++) begin
       xlen_t index;
       int pos;
-      pos   = int'(a_q.offset) + i - int'(a_q.elem0[GroupLogMax-1:0]);
+      pos   = int'(a_q.offset) + i;
       index = '0;
       if (a_q.idx64) begin
-        if (pos >= 0 && pos < RowBytes / 8) index = row[64*pos+:64];
+        if (pos < ReadW / 64) index = row[64*pos+:64];
       end else begin
-        if (pos >= 0 && pos < RowBytes / 4) index = XlenW'(row[32*pos+:32]);
+        if (pos < ReadW / 32) index = XlenW'(row[32*pos+:32]);
       end
       b_addr_d[i] = XlenW'(desc_q[a_q.ctx].base) + index;
     end
@@ -336,15 +361,12 @@ module sph_lsq_rdidx
     c_fault_elem = '0;
     c_fault_mis = 1'b0;
     for (int i = 0; i < SorterWidth; i++) begin
-      int   rel;
       vl_t  elem;
       logic body;
       logic mis;
       logic out;
-      rel = i - int'(b_q.elem0[GroupLogMax-1:0]);
-      elem = b_q.elem0 + vl_t'(rel);
-      body = (rel >= 0) && (rel < int'(b_q.width)) && (elem >= desc_q[b_q.ctx].vstart)
-          && (elem < desc_q[b_q.ctx].vl) && b_q.mask[rel[GroupLogMax-1:0]];
+      elem = b_q.elem0 + vl_t'(i);
+      body = (elem >= desc_q[b_q.ctx].vstart) && (elem < desc_q[b_q.ctx].vl) && b_q.mask[i];
       mis = b_q.eew64 ? (b_addr_q[i][2:0] != '0) : (b_addr_q[i][1:0] != '0);
       out = (b_addr_q[i][XlenW-1:AddrW] != '0) || empty_q[b_q.ctx]
           || (b_addr_q[i][AddrW-1:0] < win_base_q[b_q.ctx])
@@ -512,7 +534,7 @@ module sph_lsq_rdidx
           rt_slot_q[c]   <= '0;
         end else begin
           for (int g = 0; g < NumLg; g++) begin
-            if (ram_wr_en[g] && xfer_i[g].ctx == ctx_t'(c)) begin
+            if (row_live[g] && xfer_i[g].ctx == ctx_t'(c)) begin
               arrived_q[c][wr_slot_q[c][g]][wr_step_q[c][g]][g] <= 1'b1;
               if (xfer_i[g].last) begin
                 rows_done_q[c][wr_slot_q[c][g]][g] <= 1'b1;
