@@ -28,7 +28,7 @@ VERILATOR_TB := $(VERILATOR) --binary --timing --assert -j $(JOBS) -Wno-fatal \
 
 .PHONY: all ci lint lint-format test test-header test-model test-fpu test-store test-lane-group test-isc test-lsq-load test-verilator test-sim elab coverage clean coalescing formal \
 	$(addprefix test-verilator-,$(BUILDS)) $(addprefix test-sim-,$(BUILDS)) $(addprefix lint-,$(BUILDS)) \
-	$(addprefix elab-,$(BUILDS))
+	$(addprefix elab-,$(BUILDS)) $(addprefix coalescing-,$(BUILDS))
 
 all: ci
 
@@ -252,20 +252,27 @@ $(addprefix test-sim-,$(BUILDS)): test-sim-%:
 	  --run "$(call SIM_RUN,{seed},$(BUILD)/sim_$*/cache) -f $(RTL_$*) -f $(CHECK_F) \
 	    -f $(MODELS_F) -f $(TB_F) $(TB_C) +test={test} +seed={seed}"
 
-# Memory requests of gathers over generated CSR index streams against 1.05 per distinct line, large build
+# Memory requests of gathers over generated CSR index streams against 1.05 per distinct line,
+# each build in turn, and both run even when the first misses
 COALESCING_DIR := $(BUILD)/coalescing
 
 coalescing:
-	@mkdir -p $(COALESCING_DIR)
-	$(PYTHON) dv/tests/gen_csr_streams.py --out $(COALESCING_DIR)/streams.hex
-	@echo mem_coalescing > $(COALESCING_DIR)/list.txt
-	@$(PYTHON) dv/run_tests.py --label coalescing --list $(COALESCING_DIR)/list.txt --seeds 1 --jobs 1 \
-	  --log-dir $(COALESCING_DIR) --timeout 3600 \
+	@status=0; for build in $(BUILDS); do \
+	  $(MAKE) --no-print-directory coalescing-$$build || status=1; \
+	done; exit $$status
+
+$(addprefix coalescing-,$(BUILDS)): coalescing-%:
+	@mkdir -p $(COALESCING_DIR)/$*
+	$(PYTHON) dv/tests/gen_csr_streams.py --out $(COALESCING_DIR)/$*/streams.hex
+	@echo mem_coalescing > $(COALESCING_DIR)/$*/list.txt
+	@$(PYTHON) dv/run_tests.py --label coalescing-$* --list $(COALESCING_DIR)/$*/list.txt --seeds 1 \
+	  --jobs 1 --log-dir $(COALESCING_DIR)/$* --timeout 3600 \
 	  --build "true" \
-	  --run "$(call SIM_RUN,{seed},$(COALESCING_DIR)/cache) -f $(RTL_large) -f $(CHECK_F) \
+	  --run "$(call SIM_RUN,{seed},$(COALESCING_DIR)/$*/cache) -f $(RTL_$*) -f $(CHECK_F) \
 	    -f $(MODELS_F) -f $(TB_F) $(TB_C) +test={test} +seed={seed} \
-	    +csr_file=$(abspath $(COALESCING_DIR))/streams.hex"; \
-	status=$$?; grep -h "coalescing:" $(COALESCING_DIR)/mem_coalescing.seed1.log; exit $$status
+	    +csr_file=$(abspath $(COALESCING_DIR))/$*/streams.hex"; \
+	status=$$?; grep -h "coalescing:" $(COALESCING_DIR)/$*/mem_coalescing.seed1.log \
+	  | sed 's/coalescing:/coalescing, $* build:/'; exit $$status
 
 # Line, branch and cover-point coverage of the RTL, merged from the instrumented runs of make test.
 # Every part must have left data, so that a part that did not run fails the report.
