@@ -30,14 +30,19 @@ The reservation station bank of every lane group sends the index rows of an
 indexed micro-op to the load-store queue as ``XferIndex`` transfers. Each
 step is sent when the row it reads is ready in that lane group, and the
 steps of one context go out in dispatch order. The queue keeps the index
-rows of up to ``IdxJobSlots`` micro-ops per context in one RAM per lane
-group, and a bank starts the rows of a micro-op only when the queue has
+rows of up to ``IdxJobSlots`` micro-ops per context in the index RAMs of
+each lane group, and a bank starts the rows of a micro-op only when the queue has
 freed a slot for that context (``lsq_rs_idx_free``). The index reader picks
-a context whose next group has all its rows, reads one row, adds the base
-to each index in the next cycle, and checks the window and alignment in the
-cycle after. An index row of EEW 32 holds two groups in the large build. In
-the small build a row holds 4 (EEW 64) or 8 (EEW 32) indices, so its groups
-are that size.
+a context whose next group has all its rows, reads the group's 16 indices
+in one cycle, adds the base to each index in the next cycle, and checks the
+window and alignment in the cycle after. In the large build one row holds
+the whole group, and a row of EEW 32 holds two groups. A small-build row
+holds only 4 (EEW 64) or 8 (EEW 32) indices, so each lane group keeps its
+rows in four RAMs by row number modulo 4, and the 4 or 2 rows of a group
+are read from separate RAMs in the same cycle. A group can only start once
+its last row has arrived, so a small-build gather whose rows are still
+being sent takes a group every 4 cycles (EEW 64) or every 2 cycles
+(EEW 32), which is the rate at which the lane groups send its indices.
 
 A masked load never issues early. Its micro-ops wait for their mask bits
 from the cross-lane unit, and masked-off elements are dropped from their
@@ -87,6 +92,9 @@ the word of each element in its line.
    * - Index slots per context
      - 4 micro-ops
      - ``IdxJobSlots``
+   * - Index RAMs per lane group
+     - 1 (large build), 4 by row number modulo 4 (small build)
+     -
    * - Sorted groups per context
      - 32
      - ``SortBufDepth``
@@ -125,10 +133,13 @@ and 300 cycles. Every context must finish within 60,000 cycles.
 Throughput
 ----------
 
-``rate_gather_strided`` measures the sorter input with 40-cycle memory and
+``rate_gather_strided`` (``dv/tests/list_gather.txt``, run by
+``make test-sim``) measures the sorter input with 40-cycle memory and
 every ready high. Each access starts after the one before has completed. The
 test counts the cycles in which the sorter takes a group, from each access's
-first group to its last, and fails below 90%.
+first group to its last, and fails below 90%. A small-build gather takes a
+group only as fast as its index rows arrive, so its rate stays near 25% and
+the test fails on the small build.
 
 .. list-table::
    :header-rows: 1
@@ -145,10 +156,10 @@ first group to its last, and fails below 90%.
      - 32
      - 32
      - 100%
-   * - ``vluxei64.v``, groups of 4 (small build)
-     - 32
-     - 32
-     - 100%
+   * - ``vluxei64.v`` at LMUL 8, two lines per group (small build)
+     - 8
+     - 29
+     - 27%
    * - ``vlse64.v`` (small build)
      - 8
      - 8

@@ -1122,7 +1122,8 @@ Targets
 -------
 
 The measurements run on the large build in the simulator, outside CI,
-because each takes minutes. Each prints one line that starts with the target's name
+because each takes minutes. ``make coalescing`` runs the small build after
+the large one. Each prints one line that starts with the target's name
 and fails when the target is missed.
 
 .. list-table::
@@ -1218,8 +1219,9 @@ in place of the gathers, and reports it without a target.
 streams (1,024 rows with a band of 8, 1,024 rows with a band of 32 and 512
 rows with a band of 128, 30,384 indices in all), in which 30% of the column
 indices fall at random off the band. Context 0 gathers a vector ``x`` through
-them with ``vluxei64.v`` at SEW 64 and LMUL 8, 512 indices an instruction,
-and stores each result. Each aligned group of 16 indices is one sorter
+them with ``vluxei64.v`` at SEW 64 and LMUL 8, VLMAX indices an
+instruction (512 in the large build, 128 in the small build), and stores
+each result. Each aligned group of 16 indices is one sorter
 group, so the test adds up the distinct 64-byte lines of every group and
 counts the ARs that fall in ``x``. The figure is the AR count over the line
 count. Because one AR can carry two adjacent lines of a chunk, the test
