@@ -248,7 +248,8 @@ package sph_tests_gather_pkg;
     endtask
 
     virtual task final_checks();
-      string names[2] = '{"vluxei64", "vlse64"};
+      string names [2] = '{"vluxei64", "vlse64"};
+      string checks[2] = '{"gather_group_rate", "strided_group_rate"};
       if (groups.size() != 2) begin
         sph_tb_log::fail($sformatf("%0d accesses seen at the sorter, expected 2", groups.size()));
         return;
@@ -261,8 +262,9 @@ package sph_tests_gather_pkg;
             "%s: %0d groups in %0d cycles, sorter input rate %0d%%", names[a], groups[a], span, rate
             ));
         if (rate < MinRatePct)
-          sph_tb_log::fail(
-              $sformatf("%s sorter input rate %0d%% is below %0d%%", names[a], rate, MinRatePct));
+          sph_tb_log::miss(checks[a], $sformatf(
+                           "%s sorter input rate %0d%% is below %0d%%", names[a], rate, MinRatePct
+                           ));
       end
     endtask
   endclass
