@@ -141,8 +141,11 @@ for late read errors chose to avoid.
   rounding) beside three contexts of gathers, met with almost no margin, and
   1.41 times beside strided loads, without a target. Before the timing
   changes of this release it was 1.46 (168 cycles).
-* Coalescing (``make coalescing``): 0.800 requests per distinct line (16,547
-  requests for 20,674 lines in 1,899 groups), met.
+* Coalescing (``make coalescing``): 0.800 requests per distinct line on
+  both builds (16,547 requests for 20,674 lines in 1,899 groups of 16
+  elements), met. A small-build gather forms each group from four index
+  rows, so its sorter input is limited to one group per four index rows
+  (27% of the cycles in ``rate_gather_strided``, a listed known issue).
 
 Unordered FP reductions
 -----------------------
