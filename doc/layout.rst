@@ -25,23 +25,24 @@ each unit at the small build's sizes, as a block with its own ports.
    * - Unit
      - Cells after synthesis, small build
    * - ``sph_cfg``
-     - 3,880
+     - 3,966
    * - ``sph_rs_bank``
-     - 21,621
+     - 22,118
    * - ``sph_issue``
-     - 30,721
+     - 31,565
    * - ``sph_ctu``
-     - 39,177
+     - 39,706
    * - ``sph_isc``
-     - 55,373
+     - 55,424
    * - ``sph_xlu``
-     - 62,500
+     - 168,703
    * - ``sph_lane_group``
-     - 342,181
+     - 342,181 (earlier RTL)
    * - ``sph_lsq``
-     - 457,889
+     - 457,889 (earlier RTL)
 
-The counts come from the synthesis step of ``make pnr-<unit>``. The two
+The counts come from the synthesis step of ``make pnr-<unit>``, on this
+release's RTL where the row does not say otherwise. The two
 largest units are taken whole by ``make pnr`` as well, because the small build has no
 smaller size of them. Four units are still over 40,000 cells, so this does
 not meet the 40,000-cell rule for them.
@@ -145,8 +146,8 @@ Results
 -------
 
 The figures below were measured on this release's RTL, one unit at a time
-with ``make pnr-<unit>``, on a shared host that was loaded far past its
-eight cores. Slacks are in ps.
+with ``make pnr-<unit>``. Slacks are in ps. Every unit in the table is
+routed with no DRC violation and has every port constrained.
 
 .. list-table::
    :header-rows: 1
@@ -156,47 +157,54 @@ eight cores. Slacks are in ps.
      - Hold WC
      - Setup BC
      - Hold BC
-     - DRC
-     - Routed
      - Equivalence
    * - ``sph_cfg``
-     - 901.0
-     - 70.3
-     - 1450.1
-     - 7.7
-     - 0
-     - Yes
+     - 954.5
+     - 79.9
+     - 1461.0
+     - 19.0
+     - Proved
+   * - ``sph_rs_bank``
+     - 512.3
+     - 69.9
+     - 1013.9
+     - 18.1
+     - No answer
+   * - ``sph_issue``
+     - 234.7
+     - 60.5
+     - 871.6
+     - 17.0
      - Proved
    * - ``sph_ctu``
-     - 406.4
-     - 41.6
-     - 1051.2
-     - -7.6
-     - 0
-     - Yes
-     - No answer within 1,800 s
+     - 1140.6
+     - 65.8
+     - 1293.0
+     - 16.1
+     - Proved
+   * - ``sph_isc``
+     - 283.5
+     - 79.2
+     - 914.8
+     - 14.1
+     - Proved
+   * - ``sph_xlu``
+     - 268.8
+     - 63.6
+     - 918.5
+     - 14.0
+     - No answer
 
-``sph_cfg`` passes every check. Its run used a hold margin of 10 ps. The
-run before it, without a margin, missed hold at the fast corner by 0.1 ps
-with every other figure met, and the configuration now repairs hold to
-20 ps. ``sph_ctu`` meets setup at both corners and is routed without DRC
-violations, but misses hold at the fast corner by 7.6 ps. That run had no
-hold margin. A second run with the 20 ps margin was stopped before the end
-of its first step of the flow, because the host had run out of free memory.
-The equivalence checker gave no answer for ``sph_ctu`` within its 1,800 s
-budget on one thread, having used 535 s of processor time. A second check
-of the same routed netlist, with 3,600 s on four threads, was stopped after
-1,983 s without an answer. Both equivalence figures of ``sph_ctu`` are
-therefore misses.
-
-The other six units were not laid out for this release. The layouts of
-``sph_isc``, ``sph_xlu``, ``sph_issue`` and ``sph_rs_bank`` were started
-and stopped unfinished, because the shared host ran them at a fraction of
-one core each and they could not end before the release. ``sph_lane_group``
-and ``sph_lsq`` were not started, as their size would not fit in the
-memory that the shared host had free. Setup slack before layout
-(``make synth-units``) predicts misses in ``sph_lsq``, ``sph_lane_group``,
-``sph_xlu`` and ``sph_issue`` at the slow corner.
+Every laid-out unit meets setup and hold at both corners. The equivalence
+checker gave no answer for ``sph_rs_bank`` and ``sph_xlu``. It found
+registers of the RTL reference that stay unknown from power-up (128 in
+``sph_rs_bank``, 22,537 in ``sph_xlu``) and reported the result as
+inconclusive (exit 2), which counts as a miss. A trial on ``sph_rs_bank``
+with the reset named in the job was stopped unfinished. ``sph_lane_group`` and
+``sph_lsq`` were not laid out for this release, as their size (over
+340,000 cells each) would not fit beside the other runs in the host's
+memory. Setup slack before layout (``make synth``) predicts misses in both
+at the slow corner.
 
 Gate-level tests
 ----------------

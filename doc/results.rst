@@ -231,11 +231,11 @@ and configuration inputs cannot meet, while in the whole build they start
 at a register.
 
 The whole large build (``make synth``) was synthesized on this release's RTL
-in about 12 minutes while the machine ran other jobs (4,108,489 cells,
-698,690 um2 before layout). It misses 400 MHz in every unit but the CTU and
-the configuration block. Synthesis reported that the clock was out of reach
-and aimed at what it could reach, so every figure but the worst can be
-pessimistic by up to the worst miss.
+in 22 minutes while the machine ran other jobs (4,109,317 cells, 642,401 of
+them registers, 698,783 um2 before layout). It misses 400 MHz in every unit
+but the CTU and the configuration block. Synthesis reported that the clock
+was out of reach and aimed at what it could reach, so every figure but the
+worst can be pessimistic by up to the worst miss.
 
 .. list-table::
    :header-rows: 1
@@ -244,52 +244,48 @@ pessimistic by up to the worst miss.
      - Worst setup slack (ps)
      - Worst endpoint and its start
    * - ``sph_lsq``
-     - -840
-     - the read port's line RAM write enable, from the AXI R channel
+     - -528
+     - the index reader's pipeline valid, from a drain's line poster
    * - ``sph_rs_bank``
-     - -301
-     - the transfer row register, from an entry's state
+     - -276
+     - the RS quota count, from an entry's row
    * - ``sph_isc``
-     - -265
-     - the sorter's input register, from the drain's line poster
+     - -257
+     - a sorter stage register, from a drain's line poster
    * - ``sph_lane_group``
-     - -261
-     - the ALU write-back row, from the ALU step's operation
+     - -248
+     - the FMA's partial products, from its operand register
    * - ``sph_xlu``
-     - -211
-     - the FP misc result of the fold unit, from its chain slot
+     - -191
+     - an FP misc node of the reduction tree, from the tree's leaf flags
    * - ``sph_issue``
-     - -114
+     - -117
      - rename's store data wait flag, from the store data buffer's context
    * - ``sph_cfg``
-     - +383
+     - +241
      - the APB error flag, from the APB request
    * - ``sph_ctu``
-     - +423
+     - +427
      - ROB full, from the head pointer
 
-This run, unlike the landed RTL, had an input register and a skid register
-in front of the sorter, which moved the sorter's worst path to that input
-register. They were taken out because the store path testbench then found
-store bytes never written (small build, seed 1), and the cause was not found
-in time. Without them the path from the drain's line poster ends in the
-first sort layer, as in the previous release.
-
-The next worst paths are all in the LSQ: from the sorted group register into
-the group RAM's write data (-614 ps), from the group fetch context into the
-group RAM's read address (-601 ps), and from the configuration registers into
-the read ports' tracker fields (-489 ps). The AXI R path has the SDC's input
-delay in front of a 28-cell beat-map lookup. The previous release's run gave
--936 ps worst (LSQ), and -723, -623, -477 and -470 ps in the cross-lane unit,
-the lane group, the RS bank and issue.
+The two worst paths start at a drain's line poster, whose group goes to the
+sorter and, through the sorter's intake choice, to the index reader's
+pipeline valid and its index RAM read (-523 ps). The next are the
+store data buffer's read queue into a drain's last flag (-477 ps), the AXI R
+channel into a read port's line RAM write enable (-474 ps), and a drain's
+capture offset into the store data RAM's read address (-470 ps). The
+previous release's run gave -840 ps worst (the AXI R path), with an input
+register in front of the sorter that this release does not have.
 
 Layout
 ------
 
-``doc/layout.rst`` gives the flow and its results. ``sph_cfg`` passes every
-check with its routed netlist proved equal to the RTL (``make pnr-sph_cfg``).
-``sph_ctu`` misses hold at the fast corner by 7.6 ps and its equivalence
-check gave no answer (``make pnr-sph_ctu``). The other units were not laid
-out. The netlist of the whole small build passes ``main_e64_m1`` in the
-simulator and leaves reset with all 12 control outputs known
-(``make gate``).
+``doc/layout.rst`` gives the flow and its results. ``sph_cfg``,
+``sph_issue``, ``sph_ctu``, ``sph_isc``, ``sph_rs_bank`` and ``sph_xlu`` of
+the small build are routed with no DRC violation and meet setup and hold at
+both corners (``make pnr-<unit>``). The routed netlists of ``sph_cfg``,
+``sph_issue``, ``sph_ctu`` and ``sph_isc`` are proved equal to their RTL.
+The equivalence checker gave no answer for ``sph_rs_bank`` and ``sph_xlu``,
+which counts as a miss. ``sph_lane_group`` and ``sph_lsq`` were not laid
+out.
+GATE_PLACEHOLDER
