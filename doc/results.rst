@@ -288,4 +288,6 @@ both corners (``make pnr-<unit>``). The routed netlists of ``sph_cfg``,
 The equivalence checker gave no answer for ``sph_rs_bank`` and ``sph_xlu``,
 which counts as a miss. ``sph_lane_group`` and ``sph_lsq`` were not laid
 out.
-GATE_PLACEHOLDER
+The netlist of the whole small build passes ``main_e64_m1`` in the
+simulator and leaves reset with all 12 control outputs known
+(``make gate``, earlier merge).
