@@ -290,4 +290,4 @@ which counts as a miss. ``sph_lane_group`` and ``sph_lsq`` were not laid
 out.
 The netlist of the whole small build passes ``main_e64_m1`` in the
 simulator and leaves reset with all 12 control outputs known
-(``make gate``, earlier merge).
+(``make gate``).
