@@ -31,8 +31,8 @@ indexed micro-op to the load-store queue as ``XferIndex`` transfers. Each
 step is sent when the row it reads is ready in that lane group, and the
 steps of one context go out in dispatch order. The queue keeps the index
 rows of up to ``IdxJobSlots`` micro-ops per context in the index RAMs of
-each lane group, and a bank starts the rows of a micro-op only when the queue has
-freed a slot for that context (``lsq_rs_idx_free``). The index reader picks
+each lane group, and a bank starts the rows of a micro-op only when the
+queue has freed a slot for that context (``lsq_rs_idx_free``). The index reader picks
 a context whose next group has all its rows, reads the group's 16 indices
 in one cycle, adds the base to each index in the next cycle, and checks the
 window and alignment in the cycle after. In the large build one row holds
@@ -138,8 +138,9 @@ Throughput
 every ready high. Each access starts after the one before has completed. The
 test counts the cycles in which the sorter takes a group, from each access's
 first group to its last, and fails below 90%. A small-build gather takes a
-group only as fast as its index rows arrive, so its rate stays near 25% and
-the test fails on the small build.
+group only as fast as its index rows arrive, so its rate stays near 25%,
+and the test's ``gather_group_rate`` check is a listed known issue on the
+small build.
 
 .. list-table::
    :header-rows: 1
