@@ -199,8 +199,10 @@ Every laid-out unit meets setup and hold at both corners. The equivalence
 checker gave no answer for ``sph_rs_bank`` and ``sph_xlu``. It found
 registers of the RTL reference that stay unknown from power-up (128 in
 ``sph_rs_bank``, 22,537 in ``sph_xlu``) and reported the result as
-inconclusive (exit 2), which counts as a miss. A trial on ``sph_rs_bank``
-with the reset named in the job was stopped unfinished. ``sph_lane_group`` and
+inconclusive (exit 2), which counts as a miss. A second check of
+``sph_rs_bank`` with the reset held for two cycles (mode ``replace``, 1,800 s)
+also gave no answer, with the same 128 registers unknown. The job file of
+``make pnr`` names no reset. ``sph_lane_group`` and
 ``sph_lsq`` were not laid out for this release, as their size (over
 340,000 cells each) would not fit beside the other runs in the host's
 memory. Setup slack before layout (``make synth``) predicts misses in both
