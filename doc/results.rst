@@ -139,8 +139,7 @@ for late read errors chose to avoid.
 * Isolation (``make isolation``): the victim's 99th percentile is 1.50
   times its unloaded latency (172 against 115 cycles, 1.496 before
   rounding) beside three contexts of gathers, met with almost no margin, and
-  1.41 times beside strided loads, without a target. Before the timing
-  changes of this release it was 1.46 (168 cycles).
+  1.41 times beside strided loads, without a target.
 * Coalescing (``make coalescing``): 0.800 requests per distinct line on
   both builds (16,547 requests for 20,674 lines in 1,899 groups of 16
   elements), met. A small-build gather forms each group from four index
