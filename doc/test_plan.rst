@@ -1271,8 +1271,9 @@ fetched twice.
 Results
 ~~~~~~~
 
-Large build, seed 1. The fairness rows were measured in the simulator by
-``make fairness``, the other rows in Verilator.
+Seed 1, in the simulator, on this release's RTL: ``make throughput``,
+``make fairness`` and ``make isolation`` on the large build and
+``make coalescing`` on both builds.
 
 .. list-table::
    :header-rows: 1
@@ -1280,11 +1281,12 @@ Large build, seed 1. The fairness rows were measured in the simulator by
    * - Run
      - Result
      - Status
-   * - Throughput
-     - 7.91 FP64 FMAs per cycle (49.5% of 16)
+   * - Throughput, single-tenant caps
+     - 12.94 FP64 FMAs per cycle (80.9% of 16)
      - Missed
-   * - Throughput, three idle contexts enabled
-     - 7.91 FP64 FMAs per cycle
+   * - Throughput at reset caps, alone, with three idle contexts enabled,
+       and after three contexts left shared registers and went idle
+     - 12.05, 12.19 and 12.19 FP64 FMAs per cycle
      - No target
    * - Fairness, four contexts on the load and FMA loop
      - Shares 0.125, 0.125, 0.250 and 0.500, at most 0.1% off. The contexts
@@ -1305,14 +1307,12 @@ Large build, seed 1. The fairness rows were measured in the simulator by
        three commit 99.3% of the four-context total
      - Met
    * - Isolation
-     - Victim 99th percentile 169 cycles, median 146, against 118 unloaded,
-       1.43 times. On the previous RTL, 167 against 121 (1.38 times), its load micro-ops wait at rename for shared RS entries
-       in 60% of its busy cycles
+     - Victim 99th percentile 172 cycles against 115 unloaded, 1.50 times
      - Met
    * - Isolation beside strided loads instead of gathers
-     - Victim 99th percentile 165 cycles against 118 unloaded, 1.40 times
+     - Victim 99th percentile 162 cycles against 115 unloaded, 1.41 times
      - No target
-   * - Coalescing
+   * - Coalescing, each build
      - 0.800 requests per distinct line, 16,547 ARs for 20,674 lines in
        1,899 groups. The ARs carry 20,674 beats, one per distinct line
      - Met
@@ -1324,11 +1324,6 @@ Large build, seed 1. The fairness rows were measured in the simulator by
        and 3 (``perf_mixed_gather``)
      - Shares 0.010, 0.220, 0.014 and 0.756, up to 94.4% off (context 2)
      - Missed
-
-The single-context loop commits about half of the FMAs the lanes can do.
-Its window is held by the instruction queue and the memory-order queue of
-the context, which are full in nearly every cycle, while each read port
-moves half a line a cycle.
 
 The mixed cases miss because the weights count grants, not elements. Rename
 grants one micro-op, each RS select one row and tracker allocation one beat,
