@@ -37,7 +37,7 @@ each unit at the small build's sizes, as a block with its own ports.
    * - ``sph_xlu``
      - 168,703
    * - ``sph_lane_group``
-     - 342,181 (earlier RTL)
+     - 348,510
    * - ``sph_lsq``
      - 457,889 (earlier RTL)
 
@@ -194,19 +194,23 @@ routed with no DRC violation and has every port constrained.
      - 918.5
      - 14.0
      - No answer
+   * - ``sph_lane_group``
+     - 335.5
+     - 40.7
+     - 984.8
+     - 7.5
+     - No answer
 
 Every laid-out unit meets setup and hold at both corners. The equivalence
-checker gave no answer for ``sph_rs_bank`` and ``sph_xlu``. It found
-registers of the RTL reference that stay unknown from power-up (128 in
-``sph_rs_bank``, 22,537 in ``sph_xlu``) and reported the result as
+checker gave no answer for ``sph_rs_bank``, ``sph_xlu`` and
+``sph_lane_group``. It found registers of the RTL reference that stay
+unknown from power-up (128 in ``sph_rs_bank``, 22,537 in ``sph_xlu`` and
+20,708 in ``sph_lane_group``) and reported the result as
 inconclusive (exit 2), which counts as a miss. A second check of
 ``sph_rs_bank`` with the reset held for two cycles (mode ``replace``, 1,800 s)
 also gave no answer, with the same 128 registers unknown. The job file of
-``make pnr`` names no reset. ``sph_lane_group`` and
-``sph_lsq`` were not laid out for this release, as their size (over
-340,000 cells each) would not fit beside the other runs in the host's
-memory. Setup slack before layout (``make synth``) predicts misses in both
-at the slow corner.
+``make pnr`` names no reset. ``sph_lsq`` was not laid out for this
+release.
 
 Gate-level tests
 ----------------

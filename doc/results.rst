@@ -280,13 +280,13 @@ Layout
 ------
 
 ``doc/layout.rst`` gives the flow and its results. ``sph_cfg``,
-``sph_issue``, ``sph_ctu``, ``sph_isc``, ``sph_rs_bank`` and ``sph_xlu`` of
-the small build are routed with no DRC violation and meet setup and hold at
-both corners (``make pnr-<unit>``). The routed netlists of ``sph_cfg``,
-``sph_issue``, ``sph_ctu`` and ``sph_isc`` are proved equal to their RTL.
-The equivalence checker gave no answer for ``sph_rs_bank`` and ``sph_xlu``,
-which counts as a miss. ``sph_lane_group`` and ``sph_lsq`` were not laid
-out.
+``sph_issue``, ``sph_ctu``, ``sph_isc``, ``sph_rs_bank``, ``sph_xlu`` and
+``sph_lane_group`` of the small build are routed with no DRC violation and
+meet setup and hold at both corners (``make pnr-<unit>``). The routed
+netlists of ``sph_cfg``, ``sph_issue``, ``sph_ctu`` and ``sph_isc`` are
+proved equal to their RTL. The equivalence checker gave no answer for
+``sph_rs_bank``, ``sph_xlu`` and ``sph_lane_group``, which counts as a
+miss. ``sph_lsq`` was not laid out.
 The netlist of the whole small build passes ``main_e64_m1`` in the
 simulator and leaves reset with all 12 control outputs known
 (``make gate``).
