@@ -13,7 +13,7 @@ What is laid out
 
 A block past 40,000 cells is laid out at a reduced size or unit by unit.
 The large build is far past that, and so is the small build: synthesis of
-the whole small build (``make synth-small``) gives 1,368,605 cells, 283,577
+the whole small build (``make synth-small``) gives 1,814,877 cells, 372,307
 of them registers. The small build's register-file banks are 56 words by 64
 bits, under the 4,096 bits from which the RAM wrapper uses a macro, so they
 are built from flops. The small build is therefore laid out unit by unit,
