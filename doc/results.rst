@@ -267,13 +267,6 @@ worst can be pessimistic by up to the worst miss.
      - +427
      - ROB full, from the head pointer
 
-The whole small build (``make synth-small``) gives 1,814,877 cells, 372,307
-of them registers, and 298,045 um2. Its index RAMs, banked by row number
-and built from flops because each bank is under the RAM wrapper's macro
-size, add 62,141 cells and 17,387 registers against the same synthesis of
-the RTL before the banking (1,752,736 cells). The small build's worst path
-is the AXI R channel into a read port's line RAM write enable (-458 ps).
-
 The two worst paths start at a drain's line poster, whose group goes to the
 sorter and, through the sorter's intake choice, to the index reader's
 pipeline valid and its index RAM read (-523 ps). The next are the
@@ -282,6 +275,13 @@ channel into a read port's line RAM write enable (-474 ps), and a drain's
 capture offset into the store data RAM's read address (-470 ps). The
 previous release's run gave -840 ps worst (the AXI R path), with an input
 register in front of the sorter that this release does not have.
+
+The whole small build (``make synth-small``) gives 1,814,877 cells, 372,307
+of them registers, and 298,045 um2. Its index RAMs, banked by row number
+and built from flops because each bank is under the RAM wrapper's macro
+size, add 62,141 cells and 17,387 registers against the same synthesis of
+the RTL before the banking (1,752,736 cells). The small build's worst path
+is the AXI R channel into a read port's line RAM write enable (-458 ps).
 
 Layout
 ------
