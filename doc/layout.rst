@@ -39,10 +39,10 @@ each unit at the small build's sizes, as a block with its own ports.
    * - ``sph_lane_group``
      - 348,510
    * - ``sph_lsq``
-     - 457,889 (earlier RTL)
+     - 787,768
 
-The counts come from the synthesis step of ``make pnr-<unit>``, on this
-release's RTL where the row does not say otherwise. The two
+The counts come from the synthesis step of ``make pnr-<unit>`` on this
+release's RTL. The two
 largest units are taken whole by ``make pnr`` as well, because the small build has no
 smaller size of them. Four units are still over 40,000 cells, so this does
 not meet the 40,000-cell rule for them.
@@ -209,8 +209,12 @@ unknown from power-up (128 in ``sph_rs_bank``, 22,537 in ``sph_xlu`` and
 inconclusive (exit 2), which counts as a miss. A second check of
 ``sph_rs_bank`` with the reset held for two cycles (mode ``replace``, 1,800 s)
 also gave no answer, with the same 128 registers unknown. The job file of
-``make pnr`` names no reset. ``sph_lsq`` was not laid out for this
-release.
+``make pnr`` names no reset.
+
+``sph_lsq`` does not route. At the configuration's 45% utilization the
+router left 12,346 violations after its last round and unrouted nets, so
+the flow stopped before its final report and no equivalence check ran
+(``make pnr-sph_lsq``).
 
 Gate-level tests
 ----------------

@@ -293,7 +293,7 @@ meet setup and hold at both corners (``make pnr-<unit>``). The routed
 netlists of ``sph_cfg``, ``sph_issue``, ``sph_ctu`` and ``sph_isc`` are
 proved equal to their RTL. The equivalence checker gave no answer for
 ``sph_rs_bank``, ``sph_xlu`` and ``sph_lane_group``, which counts as a
-miss. ``sph_lsq`` was not laid out.
+miss. ``sph_lsq`` does not route (12,346 router violations left).
 The netlist of the whole small build passes ``main_e64_m1`` in the
 simulator and leaves reset with all 12 control outputs known
 (``make gate``).
