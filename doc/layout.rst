@@ -214,7 +214,11 @@ also gave no answer, with the same 128 registers unknown. The job file of
 ``sph_lsq`` does not route. At the configuration's 45% utilization the
 router left 12,346 violations after its last round and unrouted nets, so
 the flow stopped before its final report and no equivalence check ran
-(``make pnr-sph_lsq``).
+(``make pnr-sph_lsq``). A second run at 30% utilization and a placement
+density of 0.45 (``make pnr-sph_lsq CORE_UTILIZATION=30
+PLACE_DENSITY=0.45``) left 13,370, most of them spacing violations (metal,
+end of line, corner) and 9,183 of them against the supply nets, so the
+congestion of the cells is not the cause. The configuration keeps 45%.
 
 Gate-level tests
 ----------------
