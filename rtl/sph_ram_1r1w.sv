@@ -68,7 +68,8 @@ module sph_ram_1r1w #(
   assign rd_data_o = bypass ? bypass_data_q : array_data;
 
   if (UseMacro) begin : g_macro
-    logic [MacroRows-1:0][PadWidth-1:0] row_data;
+    // Rows past the last macro read as zero, so that every row select is defined
+    logic [2**RowSelW-1:0][PadWidth-1:0] row_data;
     logic [PadWidth-1:0] wr_data_pad;
     logic [RowSelW-1:0] rd_row;
     logic [RowSelW-1:0] wr_row;
@@ -86,6 +87,10 @@ module sph_ram_1r1w #(
 
     always_ff @(posedge clk_i) begin
       if (rd_en_i) rd_row_q <= rd_row;
+    end
+
+    for (genvar r = MacroRows; r < 2 ** RowSelW; r++) begin : g_row_pad
+      assign row_data[r] = '0;
     end
 
     for (genvar r = 0; r < MacroRows; r++) begin : g_row
@@ -114,7 +119,7 @@ module sph_ram_1r1w #(
     end
 
     always_ff @(posedge clk_i) begin
-      if (rd_en_i) rd_data_q <= mem_q[rd_addr_i];
+      if (rd_en_i) rd_data_q <= (int'(rd_addr_i) < Depth) ? mem_q[rd_addr_i] : '0;
     end
 
     assign array_data = rd_data_q;

@@ -41,6 +41,12 @@ module sph_rs_bank
   localparam int PathLoad = 2;
   localparam int NumPaths = 3;
 
+  // Ready bits of every register number
+  // A number past the last register reads as not ready, where an index past the
+  // port's width would give an undefined bit.
+  logic [2**PregW-1:0][RowsPerReg-1:0] ready_all;
+  assign ready_all = ($bits(ready_all))'(lg_rs_ready_i);
+
   // Broadcasts
   row_post_t post;
   rs_mask_t mask;
@@ -217,7 +223,7 @@ module sph_rs_bank
     // Take the scoreboard and the events of this cycle
     for (int s = 0; s < NumSrc; s++) begin
       for (int r = 0; r < RowsPerReg; r++) begin
-        dispatch_slot.src_ready[s][r] = lg_rs_ready_i[dispatch_slot.info.src[s]][r];
+        dispatch_slot.src_ready[s][r] = ready_all[dispatch_slot.info.src[s]][r];
         for (int e = 0; e < 2; e++) begin
           if (lg_rs_evt_i[e].valid && (lg_rs_evt_i[e].preg == dispatch_slot.info.src[s])
               && (lg_rs_evt_i[e].row == row_t'(r))) begin
@@ -360,7 +366,7 @@ module sph_rs_bank
             preg_t src;
             src = (k == 1) ? issue_all_uop_i.idx1 : issue_all_uop_i.idx0;
             for (int r = 0; r < RowsPerReg; r++) begin
-              idx_ready_q[i][k][r] <= lg_rs_ready_i[src][r];
+              idx_ready_q[i][k][r] <= ready_all[src][r];
               for (int e = 0; e < 2; e++) begin
                 if (lg_rs_evt_i[e].valid && (lg_rs_evt_i[e].preg == src)
                     && (lg_rs_evt_i[e].row == row_t'(r))) begin

@@ -164,6 +164,12 @@ module sph_xlu_gather
     return total;
   endfunction
 
+  // Ready bits of every register number
+  // A number past the last register reads as not ready, where an index past the
+  // port's width would give an undefined bit.
+  logic [2**PregW-1:0][RowsPerReg-1:0] ready_all;
+  assign ready_all = ($bits(ready_all))'(all_ready_i);
+
   logic ret_index;
   logic ret_source;
 
@@ -347,10 +353,10 @@ module sph_xlu_gather
     logic ready_next;
     logic ready_old;
 
-    assign ready_index = all_ready_i[vs1_i[c]][row_q[c]];
-    assign ready_walk  = all_ready_i[table_i[c][walk_row_q[c][SrcW-1:2]]][walk_row_q[c][1:0]];
-    assign ready_next  = all_ready_i[table_i[c][next_src[SrcW-1:2]]][next_src[1:0]];
-    assign ready_old   = all_ready_i[old_i[c]][row_q[c]];
+    assign ready_index = ready_all[vs1_i[c]][row_q[c]];
+    assign ready_walk  = ready_all[table_i[c][walk_row_q[c][SrcW-1:2]]][walk_row_q[c][1:0]];
+    assign ready_next  = ready_all[table_i[c][next_src[SrcW-1:2]]][next_src[1:0]];
+    assign ready_old   = ready_all[old_i[c]][row_q[c]];
 
     // Ask for the next read of the phase
     always_comb begin

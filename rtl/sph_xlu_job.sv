@@ -61,6 +61,12 @@ module sph_xlu_job
 );
 
   job_t [JobDepth-1:0] job_q;
+  // Ready bits of every register number
+  // A number past the last register reads as not ready, where an index past the
+  // port's width would give an undefined bit.
+  logic [2**PregW-1:0][RowsPerReg-1:0] ready_all;
+  assign ready_all = ($bits(ready_all))'(all_ready_i);
+
   logic [JobPtrW-1:0] job_wr_ptr_q;
   logic [JobPtrW-1:0] job_rd_ptr_q;
   logic [JobCountW-1:0] job_count_q;
@@ -219,12 +225,12 @@ module sph_xlu_job
   logic ready_gather;
   logic ready_old;
 
-  assign ready_src = all_ready_i[head_q.vs2][row_t'(step-StepW'(StepSrc))];
-  assign ready_mask = (head_q.op == OpCompress) ? all_ready_i[head_q.vs1][0] :
-      all_ready_i[head_q.v0][0];
-  assign ready_init = all_ready_i[head_q.vs1][0];
+  assign ready_src = ready_all[head_q.vs2][row_t'(step-StepW'(StepSrc))];
+  assign ready_mask = (head_q.op == OpCompress) ? ready_all[head_q.vs1][0] :
+      ready_all[head_q.v0][0];
+  assign ready_init = ready_all[head_q.vs1][0];
   assign ready_gather = gather_ready_i;
-  assign ready_old = all_ready_i[head_q.old_vd][row_t'(step-StepW'(StepOld))];
+  assign ready_old = ready_all[head_q.old_vd][row_t'(step-StepW'(StepOld))];
 
   always_comb begin
     if (step == StepW'(StepMask)) rows_ready = ready_mask;
@@ -233,7 +239,7 @@ module sph_xlu_job
     else if (step >= StepW'(StepOld)) rows_ready = ready_old;
     else rows_ready = ready_src;
   end
-  assign dest_ready = &all_ready_i[head_q.vd];
+  assign dest_ready = &ready_all[head_q.vd];
 
   // An ordered sum reads its next row once the last one is consumed
   assign osum_wait = (use_o == UseFred) && (head_q.op == OpFredosum) &&
