@@ -398,11 +398,12 @@ synth-small:
 $(GATE_NETLIST):
 	$(MAKE) --no-print-directory synth-small
 
-# Lay out every unit, going on past a failing one
+# Lay out every unit and run the gate-level tests, going on past a failing step
 pnr:
 	@status=0; for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-$$unit || status=1; \
 	done; \
+	$(MAKE) --no-print-directory gate || { echo "gate: FAIL"; status=1; }; \
 	$(PYTHON) syn/pnr/check_layout.py --summary $(foreach unit,$(PNR_UNITS),$(unit):$(PNR_DIR)/$(unit)) \
 	  || status=1; exit $$status
 
@@ -412,6 +413,8 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@echo "pnr: $*, synthesis"
 	@$(call PNR_SYNTH_RUN,$*,$(RTL_small),$(PNR_DIR)/$*/syn)
 	@grep -E "cells$$" $(PNR_DIR)/$*/syn/stat.txt | head -n 1
+	@echo "pnr: $*, reference for equivalence"
+	@$(call PNR_REF_RUN,$*,$(RTL_small),$(abspath $(PNR_DIR)/$*/equiv/ref.v))
 	@echo "pnr: $*, place and route"
 	@status=0; $(call PNR_FLOW_RUN,$*,$(PNR_DIR)/$*/flow,$(PNR_DIR)/$*/syn/$*.v) || status=1; \
 	echo "pnr: $*, reports"; \
@@ -420,9 +423,10 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	exit $$status
 
 # Prove one routed unit equal to its RTL
+# The reference is written from the RTL in the same step as the synthesis, so
+# that both come from the same sources.
 $(addprefix pnr-equiv-,$(PNR_UNITS)): pnr-equiv-%:
 	@echo "pnr: $*, equivalence"
-	@$(call PNR_REF_RUN,$*,$(RTL_small),$(abspath $(PNR_DIR)/$*/equiv/ref.v))
 	@$(call PNR_EQUIV_RUN,$(abspath $(PNR_DIR)/$*/equiv),$(abspath $(PNR_DIR)/$*/equiv/ref.v),$(abspath \
 	  $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v),$(abspath $(PNR_DIR)/$*/syn/stages),$*)
 
