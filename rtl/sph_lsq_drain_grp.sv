@@ -46,6 +46,10 @@ module sph_lsq_drain_grp
   logic s1_valid_q;
   st_group_issue_t s1_q;
   addr_t [SorterWidth-1:0] s1_addr_q;
+  span_byte_t [SorterWidth-1:0] s1_data_byte_q;
+  span_byte_t [SorterWidth-1:0] s1_index_byte_q;
+  logic [SorterWidth-1:0] s1_data64_q;
+  logic [SorterWidth-1:0] s1_idx64_q;
   logic s2_valid_q;
   st_group_issue_t s2_q;
   addr_t [SorterWidth-1:0] s2_addr_q;
@@ -63,29 +67,39 @@ module sph_lsq_drain_grp
       + (QueuePtrW + 1)'(s2_valid_q)) < (QueuePtrW + 1)'(StQueueDepth);
   assign busy_o = s1_valid_q || s2_valid_q || (queue_count != '0);
 
+  // Find each element's place in the spans at issue
+  // The positions and widths are registered per element, so that the span reads neither wait
+  // for the element number nor share one select across every element.
+  span_byte_t [SorterWidth-1:0] issue_data_byte;
+  span_byte_t [SorterWidth-1:0] issue_index_byte;
+  always_comb begin
+    for (int j = 0; j < SorterWidth; j++) begin
+      vl_t elem;
+      elem = issue_info_i.first + vl_t'(j);
+      issue_data_byte[j] = span_byte_t'(elem << issue_info_i.size_log);
+      issue_index_byte[j] = span_byte_t'(elem << (issue_info_i.idx64 ? 3 : 2));
+    end
+  end
+
   // Take elements and indices out of the spans
-  logic [SpanW-1:0] data_span;
-  logic [SpanW-1:0] index_span;
-  assign data_span  = rd_data_i;
-  assign index_span = rd_idx_data_i;
+  // The spans are padded so that a read at the last byte stays inside them.
+  logic [SpanW+63:0] data_span;
+  logic [SpanW+63:0] index_span;
+  assign data_span  = {64'b0, rd_data_i};
+  assign index_span = {64'b0, rd_idx_data_i};
 
   st_group_data_t s1_data;
   addr_t [SorterWidth-1:0] s1_addr;
   logic [SorterWidth-1:0] s1_live;
   always_comb begin
     for (int j = 0; j < SorterWidth; j++) begin
-      vl_t elem;
-      span_byte_t data_byte;
-      span_byte_t index_byte;
+      vl_t   elem;
       addr_t index;
       elem = s1_q.first + vl_t'(j);
-      data_byte = span_byte_t'(elem << s1_q.size_log);
-      index_byte = span_byte_t'(elem << (s1_q.idx64 ? 3 : 2));
-      s1_data[j] = '0;
-      if (s1_q.size_log == 2'd3) s1_data[j] = data_span[8*int'(data_byte)+:64];
-      else s1_data[j][31:0] = data_span[8*int'(data_byte)+:32];
-      if (s1_q.idx64) index = index_span[8*int'(index_byte)+:AddrW];
-      else index = AddrW'(index_span[8*int'(index_byte)+:32]);
+      s1_data[j] = data_span[8*int'(s1_data_byte_q[j])+:64];
+      if (!s1_data64_q[j]) s1_data[j][63:32] = '0;
+      index = index_span[8*int'(s1_index_byte_q[j])+:AddrW];
+      if (!s1_idx64_q[j]) index[AddrW-1:32] = '0;
       s1_addr[j] = s1_q.indexed ? s1_q.base + index : s1_addr_q[j];
       s1_live[j] = !s1_q.marker && (elem >= s1_q.live_lo) && (elem < s1_q.live_hi)
           && (!s1_q.masked || s1_q.mask[elem[MaskIdxW-1:0]]);
@@ -129,6 +143,10 @@ module sph_lsq_drain_grp
       s1_valid_q <= 1'b0;
       s1_q <= '0;
       s1_addr_q <= '0;
+      s1_data_byte_q <= '0;
+      s1_index_byte_q <= '0;
+      s1_data64_q <= '0;
+      s1_idx64_q <= '0;
       s2_valid_q <= 1'b0;
       s2_q <= '0;
       s2_addr_q <= '0;
@@ -143,6 +161,10 @@ module sph_lsq_drain_grp
       if (issue_i) begin
         s1_q <= issue_info_i;
         s1_addr_q <= issue_addr_i;
+        s1_data_byte_q <= issue_data_byte;
+        s1_index_byte_q <= issue_index_byte;
+        s1_data64_q <= {SorterWidth{issue_info_i.size_log == 2'd3}};
+        s1_idx64_q <= {SorterWidth{issue_info_i.idx64}};
       end
       if (s1_valid_q) begin
         s2_q <= s1_q;
