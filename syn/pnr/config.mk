@@ -20,7 +20,7 @@ export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = 10 10
 export MACRO_PLACEMENT_TCL = $(PNR_CONFIG_DIR)macro_place.tcl
 export GDS_ALLOW_EMPTY = fake.*
 
