@@ -2,11 +2,12 @@
 
 # Stack the register-file macros in columns, in the order of their names so
 # that the macros of one RAM sit together. Every pin of fakeregfile_128x64
-# lies on its left edge, and macros packed side by side leave their pins a
-# channel of two microns, where the router overflows. The columns therefore
-# stand in pairs back to back, the right one mirrored, so that each pin edge
-# faces a wide channel of standard cells. The pairs are spread evenly over
-# the core's width, and the columns fill half of the core's height.
+# lies on its left edge, and the macro placer packs macros side by side with
+# no more than their halos between them, where the router overflows. The
+# columns therefore stand in pairs back to back, the right one mirrored, so
+# that each pin edge faces a wide channel of standard cells. The pairs are
+# spread evenly over the core's width, and the columns fill half of the
+# core's height.
 set macro_gap_y 1.0
 set macro_band_share 0.5
 
