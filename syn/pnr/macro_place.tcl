@@ -11,6 +11,14 @@
 set macro_gap_y 1.0
 set macro_band_share 0.5
 
+# Snap each pair to one phase of the routing tracks and rows
+# 1.728 um is the common period of the M3 to M7 track pitches and the site
+# width. Pairs at some phases left violations at nearly every pin of their
+# macros, so every pair takes the phase, from the die's origin, of a pair
+# whose pins routed cleanly.
+set macro_phase_period 1.728
+set macro_phase 1.645
+
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set macros {}
@@ -49,6 +57,8 @@ if {[llength $macros] > 0} {
     set row [expr {$index % $per_column}]
     set pair [expr {$column / 2}]
     set pair_x [expr {$core_x + ($pair + 0.5) * $pair_pitch - $width}]
+    set pair_x [expr {$macro_phase + $macro_phase_period
+        * round(($pair_x - $macro_phase) / $macro_phase_period)}]
     if {$column % 2 == 0} {
       set x $pair_x
       set orientation R0
