@@ -13,7 +13,7 @@ What is laid out
 
 A block past 40,000 cells is laid out at a reduced size or unit by unit.
 The large build is far past that, and so is the small build: synthesis of
-the whole small build (``make synth-small``) gives 1,814,877 cells, 372,307
+the whole small build (``make synth-small``) gives 1,837,804 cells, 372,487
 of them registers. The small build's register-file banks are 56 words by 64
 bits, under the 4,096 bits from which the RAM wrapper uses a macro, so they
 are built from flops. The small build is therefore laid out unit by unit,
@@ -27,7 +27,7 @@ each unit at the small build's sizes, as a block with its own ports.
    * - ``sph_cfg``
      - 3,966
    * - ``sph_rs_bank``
-     - 22,118
+     - 22,317
    * - ``sph_issue``
      - 31,565
    * - ``sph_ctu``
@@ -35,17 +35,17 @@ each unit at the small build's sizes, as a block with its own ports.
    * - ``sph_isc``
      - 55,424
    * - ``sph_xlu``
-     - 168,703
+     - 168,734
    * - ``sph_lane_group``
-     - 348,510
+     - 346,934
    * - ``sph_lsq``
-     - 787,768
+     - 811,560 and 105 register-file macros
 
 The counts come from the synthesis step of ``make pnr-<unit>`` on this
-release's RTL. The two
-largest units are taken whole by ``make pnr`` as well, because the small build has no
-smaller size of them. Four units are still over 40,000 cells, so this does
-not meet the 40,000-cell rule for them.
+release's RTL. Every unit, the largest included, is taken whole by
+``make pnr``, because the small build has no smaller size of them. Four
+units are still over 40,000 cells, so this does not meet the 40,000-cell
+rule for them.
 
 Running the flow
 ----------------
@@ -58,8 +58,9 @@ For each unit in ``PNR_UNITS``, ``make pnr-<unit>`` synthesizes the unit,
 places and routes it, checks the flow's reports with
 ``syn/pnr/check_layout.py`` and proves the routed netlist equal to the RTL.
 Every step runs even when an earlier one misses, and the target fails if
-any step misses. ``make pnr`` goes on past a failing unit and ends with one
-line per unit. Outputs go to ``build/pnr/<unit>/`` (``syn``, ``flow`` and
+any step misses. ``make pnr`` goes on past a failing unit, then runs the
+gate-level tests of ``make gate`` (below), and ends with one line per unit.
+It fails if any unit or either gate-level test fails. Outputs go to ``build/pnr/<unit>/`` (``syn``, ``flow`` and
 ``equiv``), and the flow's own reports are under
 ``flow/reports/asap7/<unit>/base/``. A rerun starts the unit from scratch.
 
@@ -116,6 +117,18 @@ the RAM wrapper, with its LEF in ``ADDITIONAL_LEFS`` and its Liberty in
 ``ADDITIONAL_LIBS``. The platform has one Liberty file for the macro, so
 the same timing serves both corners.
 
+Only ``sph_lsq`` holds macros in the small build (105, most of them in the
+drains' group buffers). Every pin of the macro lies on its left edge, 210
+pins along 33.6 um, so macros packed side by side leave their pins no room
+and global routing overflows there. The flow's macro hook
+(``MACRO_PLACEMENT_TCL``, ``syn/pnr/macro_place.tcl``) therefore stacks the
+macros in columns, in the order of their instance names so that the macros
+of one RAM stay together. The columns stand in pairs back to back, the
+right one mirrored, and the pairs are spread evenly over the core's width,
+so each pin edge faces a wide channel of standard cells. The halo round
+each macro (``MACRO_PLACE_HALO``) is 10 um, the platform's default, which
+keeps cells out of the space in front of the pins.
+
 Checks
 ------
 
@@ -136,7 +149,7 @@ A missing report or section, or a section without a slack, counts as a
 miss.
 
 The routed netlist (``6_final.v``) is proved equal to a reference written
-from the unit's RTL, with the register-file macros compared at their pins
+from the unit's RTL in the same step as the synthesis, with the register-file macros compared at their pins
 and the synthesis stages as hints. Only a proof of equivalence passes. The
 proof lets registers be merged or moved, and takes any power-up state of
 the RTL that serves. It does not check clock domain crossings, and the
@@ -145,9 +158,13 @@ block has only one clock.
 Results
 -------
 
-The figures below were measured on this release's RTL, one unit at a time
-with ``make pnr-<unit>``. Slacks are in ps. Every unit in the table is
-routed with no DRC violation and has every port constrained.
+The figures below were measured with ``make pnr-<unit>``, one unit at a
+time, on this release's RTL. The last changes to the flow settings (the
+macro halo and the macro phase) reach only units that hold macros, and
+``sph_lsq`` is the only one, so the other seven were not laid out again
+after them. Slacks are in ps. Every unit in the table is
+routed with no DRC violation, has every port constrained and is proved
+equal to its RTL.
 
 .. list-table::
    :header-rows: 1
@@ -165,11 +182,11 @@ routed with no DRC violation and has every port constrained.
      - 19.0
      - Proved
    * - ``sph_rs_bank``
-     - 512.3
-     - 69.9
-     - 1013.9
-     - 18.1
-     - No answer
+     - 621.5
+     - 70.8
+     - 1051.5
+     - 17.8
+     - Proved
    * - ``sph_issue``
      - 234.7
      - 60.5
@@ -189,36 +206,28 @@ routed with no DRC violation and has every port constrained.
      - 14.1
      - Proved
    * - ``sph_xlu``
-     - 268.8
-     - 63.6
-     - 918.5
-     - 14.0
-     - No answer
+     - 289.2
+     - 44.1
+     - 936.8
+     - 12.6
+     - Proved
    * - ``sph_lane_group``
-     - 335.5
-     - 40.7
-     - 984.8
-     - 7.5
-     - No answer
+     - 320.7
+     - 57.9
+     - 948.6
+     - 14.2
+     - Proved
 
-Every laid-out unit meets setup and hold at both corners. The equivalence
-checker gave no answer for ``sph_rs_bank``, ``sph_xlu`` and
-``sph_lane_group``. It found registers of the RTL reference that stay
-unknown from power-up (128 in ``sph_rs_bank``, 22,537 in ``sph_xlu`` and
-20,708 in ``sph_lane_group``) and reported the result as
-inconclusive (exit 2), which counts as a miss. A second check of
-``sph_rs_bank`` with the reset held for two cycles (mode ``replace``, 1,800 s)
-also gave no answer, with the same 128 registers unknown. The job file of
-``make pnr`` names no reset.
-
-``sph_lsq`` does not route. At the configuration's 45% utilization the
-router left 12,346 violations after its last round and unrouted nets, so
-the flow stopped before its final report and no equivalence check ran
-(``make pnr-sph_lsq``). A second run at 30% utilization and a placement
-density of 0.45 (``make pnr-sph_lsq CORE_UTILIZATION=30
-PLACE_DENSITY=0.45``) left 13,370, most of them spacing violations (metal,
-end of line, corner) and 9,183 of them against the supply nets, so the
-congestion of the cells is not the cause. The configuration keeps 45%.
+``sph_lsq`` is not yet laid out. With the macro columns and a 10 um halo
+its global route has no overflow, but the detailed router leaves 12,574
+violations after its last round (10,572 of them on M4, nearly all at the
+pin edges of the macros of two of the seven column pairs), so the flow
+stops before its final report and neither the sign-off timing nor the
+equivalence check runs. The setup slack estimated after global routing
+is -124 ps at the slow corner (``make pnr-sph_lsq``). The macro pairs now
+share one phase of the routing tracks, that of a pair whose pins routed;
+that layout was started but not finished in this release, so its result
+is not known.
 
 Gate-level tests
 ----------------

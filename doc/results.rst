@@ -229,10 +229,13 @@ gives each input 500 ps of input delay, which paths from the flush, epoch
 and configuration inputs cannot meet, while in the whole build they start
 at a register.
 
-The whole large build (``make synth``) was synthesized on this release's RTL
-in 22 minutes while the machine ran other jobs (4,109,317 cells, 642,401 of
-them registers, 698,783 um2 before layout). It misses 400 MHz in every unit
-but the CTU and the configuration block. Synthesis reported that the clock
+The whole large build (``make synth``) was synthesized in 9 minutes while
+the machine ran other jobs (4,098,519 cells, 642,395 of them registers,
+697,703 um2 before layout). The run was on this release's RTL but for the
+last change to a drain's group pipeline (``sph_lsq_drain_grp.sv``), which
+registers each element's span position at issue, and was not repeated
+after it. It misses 400 MHz in every unit but the CTU and the
+configuration block. Synthesis reported that the clock
 was out of reach and aimed at what it could reach, so every figure but the
 worst can be pessimistic by up to the worst miss.
 
@@ -243,57 +246,54 @@ worst can be pessimistic by up to the worst miss.
      - Worst setup slack (ps)
      - Worst endpoint and its start
    * - ``sph_lsq``
-     - -528
-     - the index reader's pipeline valid, from a drain's line poster
-   * - ``sph_rs_bank``
-     - -276
-     - the RS quota count, from an entry's row
-   * - ``sph_isc``
-     - -257
-     - a sorter stage register, from a drain's line poster
+     - -711
+     - the read sorter's stored count, from its fetch context
    * - ``sph_lane_group``
-     - -248
-     - the FMA's partial products, from its operand register
+     - -332
+     - the rounding register of an FP-to-integer convert, from its shift
+       register
+   * - ``sph_rs_bank``
+     - -307
+     - the load free flags, from an entry's row state
    * - ``sph_xlu``
-     - -191
+     - -189
      - an FP misc node of the reduction tree, from the tree's leaf flags
+   * - ``sph_isc``
+     - -140
+     - a sorter stage register, from a drain's group buffer pointer
    * - ``sph_issue``
-     - -117
-     - rename's store data wait flag, from the store data buffer's context
+     - -20
+     - an issue queue entry, from the issue channel
    * - ``sph_cfg``
-     - +241
+     - +274
      - the APB error flag, from the APB request
    * - ``sph_ctu``
-     - +427
-     - ROB full, from the head pointer
+     - +498
+     - a ROB entry's state, from a lane group's write-back register
 
-The two worst paths start at a drain's line poster, whose group goes to the
-sorter and, through the sorter's intake choice, to the index reader's
-pipeline valid and its index RAM read (-523 ps). The next are the
-store data buffer's read queue into a drain's last flag (-477 ps), the AXI R
-channel into a read port's line RAM write enable (-474 ps), and a drain's
-capture offset into the store data RAM's read address (-470 ps). The
-previous release's run gave -840 ps worst (the AXI R path), with an input
-register in front of the sorter that this release does not have.
+The three worst paths start at the read sorter's fetch context and end at
+its stored count (-711 ps) and its group RAM's read address (-650 ps and
+-572 ps at the macro's pin). The next are a drain's group buffer pointer
+into the index reader's RAM (-521 ps) and a drain's descriptor into its
+last line, state and address counter (-504 to -473 ps).
 
-The whole small build (``make synth-small``) gives 1,814,877 cells, 372,307
-of them registers, and 298,045 um2. Its index RAMs, banked by row number
+The whole small build (``make synth-small``) gives 1,837,804 cells, 372,487
+of them registers, and 300,705 um2. Its index RAMs, banked by row number
 and built from flops because each bank is under the RAM wrapper's macro
-size, add 62,141 cells and 17,387 registers against the same synthesis of
-the RTL before the banking (1,752,736 cells). The small build's worst path
-is the AXI R channel into a read port's line RAM write enable (-458 ps).
+size, added 62,141 cells and 17,387 registers when they were banked
+(1,814,877 cells against 1,752,736, both on earlier RTL). The small build's worst path
+is the AXI R channel into a read port's line RAM write enable (-460 ps).
 
 Layout
 ------
 
 ``doc/layout.rst`` gives the flow and its results. ``sph_cfg``,
 ``sph_issue``, ``sph_ctu``, ``sph_isc``, ``sph_rs_bank``, ``sph_xlu`` and
-``sph_lane_group`` of the small build are routed with no DRC violation and
-meet setup and hold at both corners (``make pnr-<unit>``). The routed
-netlists of ``sph_cfg``, ``sph_issue``, ``sph_ctu`` and ``sph_isc`` are
-proved equal to their RTL. The equivalence checker gave no answer for
-``sph_rs_bank``, ``sph_xlu`` and ``sph_lane_group``, which counts as a
-miss. ``sph_lsq`` does not route (12,346 router violations left).
+``sph_lane_group`` of the small build are routed with no DRC violation,
+meet setup and hold at both corners and are proved equal to their RTL
+(``make pnr-<unit>``). ``sph_lsq`` is not yet laid out: the
+detailed router leaves 12,574 violations at the pin edges of its macros,
+and the setup slack estimated after global routing is -124 ps.
 The netlist of the whole small build passes ``main_e64_m1`` in the
 simulator and leaves reset with all 12 control outputs known
 (``make gate``).
