@@ -218,16 +218,17 @@ equal to its RTL.
      - 14.2
      - Proved
 
-``sph_lsq`` is not yet laid out. With the macro columns and a 10 um halo
-its global route has no overflow, but the detailed router leaves 12,574
-violations after its last round (10,572 of them on M4, nearly all at the
-pin edges of the macros of two of the seven column pairs), so the flow
-stops before its final report and neither the sign-off timing nor the
-equivalence check runs. The setup slack estimated after global routing
-is -124 ps at the slow corner (``make pnr-sph_lsq``). The macro pairs now
-share one phase of the routing tracks, that of a pair whose pins routed;
-that layout was started but not finished in this release, so its result
-is not known.
+``sph_lsq`` is not yet laid out. With the macro columns, the 10 um halo
+and the macro pairs on one track phase, its global route has no overflow,
+but the detailed router leaves 1,198 violations after its last round
+(``make pnr-sph_lsq``). Most are via and end-of-line spacings on V4 and
+M5 at the pin edges of the unmirrored macro columns (559 cut spacing, 360
+end-of-line keep-out). The flow therefore stops before its final report,
+and neither the sign-off timing nor the equivalence check runs. The setup
+slack estimated after global routing is -106 ps at the slow corner, with
+a drain's group address stage still the worst path. Before the pairs
+shared one phase, the same run left 12,574 violations, nearly all at the
+pins of two of the seven pairs.
 
 Gate-level tests
 ----------------

@@ -292,8 +292,8 @@ Layout
 ``sph_lane_group`` of the small build are routed with no DRC violation,
 meet setup and hold at both corners and are proved equal to their RTL
 (``make pnr-<unit>``). ``sph_lsq`` is not yet laid out: the
-detailed router leaves 12,574 violations at the pin edges of its macros,
-and the setup slack estimated after global routing is -124 ps.
+detailed router leaves 1,198 violations at the pin edges of its macros,
+and the setup slack estimated after global routing is -106 ps.
 The netlist of the whole small build passes ``main_e64_m1`` in the
 simulator and leaves reset with all 12 control outputs known
 (``make gate``).
