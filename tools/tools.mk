@@ -10,6 +10,8 @@ SIM_RUN = poppy sim --top sph_tb --cache $(2) --two-state=random:$(1) --two-stat
 # Synthesis front end used as the chip-rules elaboration check
 ELAB_CMD = gatesyn lint --top sph_vpu --rules chip --no-latches --portable
 ELAB_MODELS_FLAG = --ours
+# Warning of a read that can pass the end of a vector, which the elaboration check refuses
+ELAB_PAST_END := SV-276
 
 # Synthesis
 SYN_NAME := gatesyn
