@@ -25,6 +25,18 @@ module sph_ram_1r1w #(
   localparam int PadWidth = MacroCols * MacroWidth;
   localparam int RowSelW = (MacroRows > 1) ? $clog2(MacroRows) : 1;
 
+  // Fold an index past the last entry onto the entry that shares its upper bits
+  // The read mux then drops the select bits that only such indices use, so that a read past
+  // the end is defined and costs no logic.
+  function automatic int fold_index(int index, int entries);
+    int folded;
+    folded = index;
+    for (int step = 0; step < 32; step++) begin
+      if (folded >= entries) folded &= ~(1 << ($clog2((folded ^ (entries - 1)) + 1) - 1));
+    end
+    return folded;
+  endfunction
+
   // Same-address bypass
   logic bypass;
   logic [Width-1:0] bypass_data_q;
@@ -68,7 +80,7 @@ module sph_ram_1r1w #(
   assign rd_data_o = bypass ? bypass_data_q : array_data;
 
   if (UseMacro) begin : g_macro
-    // Rows past the last macro read as zero, so that every row select is defined
+    logic [MacroRows-1:0][PadWidth-1:0] macro_data;
     logic [2**RowSelW-1:0][PadWidth-1:0] row_data;
     logic [PadWidth-1:0] wr_data_pad;
     logic [RowSelW-1:0] rd_row;
@@ -89,8 +101,8 @@ module sph_ram_1r1w #(
       if (rd_en_i) rd_row_q <= rd_row;
     end
 
-    for (genvar r = MacroRows; r < 2 ** RowSelW; r++) begin : g_row_pad
-      assign row_data[r] = '0;
+    for (genvar r = 0; r < 2 ** RowSelW; r++) begin : g_row_fold
+      assign row_data[r] = macro_data[fold_index(r, MacroRows)];
     end
 
     for (genvar r = 0; r < MacroRows; r++) begin : g_row
@@ -99,7 +111,7 @@ module sph_ram_1r1w #(
             .rclk     (clk_i),
             .ren_in   (rd_en_i && (rd_row == RowSelW'(r))),
             .raddr_in (MacroAddrW'(rd_addr_i)),
-            .rdata_out(row_data[r][c*MacroWidth+:MacroWidth]),
+            .rdata_out(macro_data[r][c*MacroWidth+:MacroWidth]),
             .wclk     (clk_i),
             .wen_in   (wr_en_i && (wr_row == RowSelW'(r))),
             .waddr_in (MacroAddrW'(wr_addr_i)),
@@ -112,14 +124,19 @@ module sph_ram_1r1w #(
     assign array_data = row_data[rd_row_q][Width-1:0];
   end else begin : g_flops
     logic [Width-1:0] mem_q[Depth];
+    logic [Width-1:0] mem_read[2**AddrW];
     logic [Width-1:0] rd_data_q;
 
     always_ff @(posedge clk_i) begin
       if (wr_en_i) mem_q[wr_addr_i] <= wr_data_i;
     end
 
+    for (genvar a = 0; a < 2 ** AddrW; a++) begin : g_fold
+      assign mem_read[a] = mem_q[fold_index(a, Depth)];
+    end
+
     always_ff @(posedge clk_i) begin
-      if (rd_en_i) rd_data_q <= (int'(rd_addr_i) < Depth) ? mem_q[rd_addr_i] : '0;
+      if (rd_en_i) rd_data_q <= mem_read[rd_addr_i];
     end
 
     assign array_data = rd_data_q;
