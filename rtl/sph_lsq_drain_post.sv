@@ -210,7 +210,7 @@ module sph_lsq_drain_post
       cut_post[p]  = cut_valid_i && (cut_port_i == PortW'(p)) && room[p] && !line_valid[p];
     end
   end
-  assign cut_ready_o = cut_post[cut_port_i];
+  assign cut_ready_o = |cut_post;
 
   // Clear the heads sent this cycle and retire the oldest group once it has none
   st_sorted_t [WorkDepth-1:0] work_next;

@@ -89,12 +89,17 @@ module sph_lsq_intake
   kind_e kind;
   always_comb begin
     logic found;
+    logic [3:0] kinds;
     found = 1'b0;
     kind  = KindStore;
+    kinds = {1'b0, waiting[arb_idx]};
     for (int k = 1; k <= 3; k++) begin
+      int next;
       logic [1:0] candidate;
-      candidate = 2'((int'(last_kind_q[arb_idx]) + k) % 3);
-      if (!found && waiting[arb_idx][candidate]) begin
+      next = int'(last_kind_q[arb_idx]) + k;
+      if (next >= 3) next -= 3;
+      candidate = 2'(next);
+      if (!found && kinds[candidate]) begin
         found = 1'b1;
         kind  = kind_e'(candidate);
       end

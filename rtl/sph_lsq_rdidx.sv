@@ -328,21 +328,21 @@ module sph_lsq_rdidx
 
   // Add the base to every index
   logic [SorterWidth-1:0][XlenW-1:0] b_addr_d;
+  // Read indices past the row as zero
+  localparam int PosEnd = (1 << $bits(a_q.offset)) + SorterWidth;
+  localparam int RowPadW = (ReadW > PosEnd * 64) ? ReadW : PosEnd * 64;
   always_comb begin
-    logic [ReadW-1:0] row;
+    logic [RowPadW-1:0] row;
+    row = '0;
     for (int b = 0; b < Banks; b++) begin
       for (int g = 0; g < NumLg; g++) row[(b*NumLg+g)*LgRowW+:LgRowW] = ram_rd_data[b][g];
     end
     for (int i = 0; i < SorterWidth; i++) begin
       xlen_t index;
       int pos;
-      pos   = int'(a_q.offset) + i;
-      index = '0;
-      if (a_q.idx64) begin
-        if (pos < ReadW / 64) index = row[64*pos+:64];
-      end else begin
-        if (pos < ReadW / 32) index = XlenW'(row[32*pos+:32]);
-      end
+      pos = int'(a_q.offset) + i;
+      if (a_q.idx64) index = row[64*pos+:64];
+      else index = XlenW'(row[32*pos+:32]);
       b_addr_d[i] = XlenW'(desc_q[a_q.ctx].base) + index;
     end
   end

@@ -90,6 +90,15 @@ module sph_lsq_rdport
   logic [LineSlots-1:0][LineW-1:0] line_data_q;
   logic [LineSlots-1:0] line_valid_q;
   logic [1:0] line_rd_q;
+
+  // Read the slots through a copy padded with empty slots to the pointer's range
+  localparam int PadSlots = 1 << $bits(line_rd_q);
+  rd_line_meta_t [PadSlots-1:0] line_meta_pad;
+  logic [PadSlots-1:0][LineW-1:0] line_data_pad;
+  logic [PadSlots-1:0] line_valid_pad;
+  assign line_meta_pad  = (PadSlots * $bits(rd_line_meta_t))'(line_meta_q);
+  assign line_data_pad  = (PadSlots * LineW)'(line_data_q);
+  assign line_valid_pad = PadSlots'(line_valid_q);
   logic [1:0] line_wr_q;
   logic started_q;
   row_t row_q;
@@ -403,7 +412,7 @@ module sph_lsq_rdport
   logic line_done;
   vl_t first_elem;
 
-  assign head_meta = line_meta_q[line_rd_q];
+  assign head_meta = line_meta_pad[line_rd_q];
 
   // Drop the writes of a flushed line
   // Its rows still step through so that the line is freed, but nothing of an old epoch reaches
@@ -412,10 +421,10 @@ module sph_lsq_rdport
   logic head_live;
   assign head_live = !head_meta.dropped && (head_meta.epoch == epoch_i[head_meta.ctx])
       && !flush_i[head_meta.ctx];
-  assign head_data = line_data_q[line_rd_q];
+  assign head_data = line_data_pad[line_rd_q];
 
   sph_lsq_rdrow u_row (
-      .valid_i     (line_valid_q[line_rd_q]),
+      .valid_i     (line_valid_pad[line_rd_q]),
       .live_i      (head_live),
       .meta_i      (head_meta),
       .data_i      (head_data),
@@ -429,7 +438,7 @@ module sph_lsq_rdport
       .wr_o        (wr_o)
   );
 
-  assign step_done = line_valid_q[line_rd_q] && ((step_need & ~wr_ready_i) == '0);
+  assign step_done = line_valid_pad[line_rd_q] && ((step_need & ~wr_ready_i) == '0);
   assign line_done = step_done && (row_cur == row_last || head_meta.err);
   assign line_pop  = line_done;
 
@@ -634,7 +643,7 @@ module sph_lsq_rdport
         started_q <= 1'b1;
         row_q <= row_cur + 1'b1;
         acc_q <= '0;
-      end else if (line_valid_q[line_rd_q]) begin
+      end else if (line_valid_pad[line_rd_q]) begin
         acc_q <= acc_q | (step_need & wr_ready_i);
       end
     end

@@ -22,12 +22,16 @@ module sph_lsq_xbar
     port_ready_o = '0;
     for (int g = 0; g < NumLg; g++) begin
       sel[g] = sel_q[g];
-      for (int k = NumPorts; k >= 1; k--) begin
-        if (!hold_q[g] && port_wr_i[(int'(sel_q[g])+k)%NumPorts][g].valid) begin
-          sel[g] = PortW'((int'(sel_q[g]) + k) % NumPorts);
-        end
+      for (int p = NumPorts - 1; p >= 0; p--) begin
+        if (!hold_q[g] && port_wr_i[p][g].valid && PortW'(p) <= sel_q[g]) sel[g] = PortW'(p);
       end
-      lg_wr_o[g] = port_wr_i[sel[g]][g];
+      for (int p = NumPorts - 1; p >= 0; p--) begin
+        if (!hold_q[g] && port_wr_i[p][g].valid && PortW'(p) > sel_q[g]) sel[g] = PortW'(p);
+      end
+      lg_wr_o[g] = '0;
+      for (int p = 0; p < NumPorts; p++) begin
+        if (sel[g] == PortW'(p)) lg_wr_o[g] = port_wr_i[p][g];
+      end
       for (int p = 0; p < NumPorts; p++) begin
         port_ready_o[p][g] = lg_ready_i[g] && (sel[g] == PortW'(p));
       end
