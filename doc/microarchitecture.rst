@@ -924,6 +924,11 @@ channel only. Each one is listed here with the cycles it adds.
      - the CTU's input
      - 1
      - A trap after an earlier one of its context waits one cycle more.
+   * - AXI R of each port (``mem_vpu_r_i``)
+     - the LSQ's read port
+     - 1
+     - A line reaches its tracker and the line RAM one cycle after its R
+       beat. R is never stalled, so ``vpu_mem_r_ready_o`` is unchanged.
 
 Cross-lane unit
 ---------------

@@ -280,7 +280,11 @@ module sph_lsq_drain
   assign post_cap = cap_done && !cap_empty && !asm_pend_q && cut_ready;
   assign post_pend = asm_pend_q && cut_ready;
   assign asm_stall = cap_done && !cap_empty && !post_cap;
-  assign asm_blocked = (asm_pend_q && !post_pend) || asm_stall;
+
+  // Hold a burst's first read while the assembly buffer may stay taken
+  // A finished capture is taken as not empty here, which keeps the strobe merge off the read
+  // request and costs a cycle only after an empty burst that meets a busy cutter.
+  assign asm_blocked = ((asm_pend_q || cap_done) && !cut_ready) || (asm_pend_q && cap_done);
 
   always_comb begin
     cut_burst.lines = asm_pend_q ? lines_q : merge_lines;
@@ -406,8 +410,9 @@ module sph_lsq_drain
   );
 
   // Take the next micro-op in the cycle that finishes the last one
+  // As for the first read of a burst, a finished capture counts as not empty here.
   logic unit_done;
-  assign unit_done = (state_q == DrUnitLast) && (!cap_done || cap_empty || post_cap)
+  assign unit_done = (state_q == DrUnitLast) && (!cap_done || (!asm_pend_q && cut_ready))
       && (!asm_pend_q || post_pend);
   assign slot_open = (state_q == DrIdle) || unit_done || marker_issue || (grp_issue && grp_last);
   assign slot_take_o = slot_open && slot_valid_i;

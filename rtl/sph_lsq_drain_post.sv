@@ -202,15 +202,18 @@ module sph_lsq_drain_post
     end
   end
 
+  // Give the cutter its ready from the queue state alone, to keep its valid off the path
   logic [NumPorts-1:0] line_post;
+  logic [NumPorts-1:0] cut_open;
   logic [NumPorts-1:0] cut_post;
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       line_post[p] = line_valid[p] && room[p];
-      cut_post[p]  = cut_valid_i && (cut_port_i == PortW'(p)) && room[p] && !line_valid[p];
+      cut_open[p]  = (cut_port_i == PortW'(p)) && room[p] && !line_valid[p];
+      cut_post[p]  = cut_valid_i && cut_open[p];
     end
   end
-  assign cut_ready_o = |cut_post;
+  assign cut_ready_o = |cut_open;
 
   // Clear the heads sent this cycle and retire the oldest group once it has none
   st_sorted_t [WorkDepth-1:0] work_next;

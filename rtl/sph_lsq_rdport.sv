@@ -82,6 +82,10 @@ module sph_lsq_rdport
   logic ar_valid_q;
   axi_ar_t ar_q;
 
+  // Registered R beat
+  logic r_valid_q;
+  axi_r_t r_q;
+
   // Line pipeline
   logic fetch_valid_q;
   logic fetch_second_q;
@@ -369,9 +373,9 @@ module sph_lsq_rdport
       .rd_en_i  (xb_take && !cur_stale[xb_grant_idx]),
       .rd_addr_i(pick_trk),
       .rd_data_o(ram_rdata),
-      .wr_en_i  (r_valid_i && r_ready_o && !trk_drop_q[r_trk]),
+      .wr_en_i  (r_valid_q && !trk_drop_q[r_trk]),
       .wr_addr_i(r_trk),
-      .wr_data_i(r_i.data)
+      .wr_data_i(r_q.data)
   );
 
   // Elements and words served by a mapped line
@@ -399,7 +403,19 @@ module sph_lsq_rdport
   // Map a returning beat to its tracker
   // The burst's ID is its last tracker, which is freed only after the last beat has returned
   // and been delivered, so neither the ID nor its beat map is reused while the burst is live.
-  assign r_trk = id_map_q[r_i.id][trk_beat_q[r_i.id]];
+  // Register each R beat as it arrives
+  // The tracker lookup by ID and the line RAM's write enable then start at a register instead
+  // of the port's input delay. R is never stalled, so the stage needs no ready.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) r_valid_q <= 1'b0;
+    else r_valid_q <= r_valid_i && r_ready_o;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_valid_i) r_q <= r_i;
+  end
+
+  assign r_trk = id_map_q[r_q.id][trk_beat_q[r_q.id]];
   assign r_ready_o = rst_ni;
 
   // Step through the rows of the head line
@@ -578,10 +594,10 @@ module sph_lsq_rdport
         if (trk_live_q[t] && flush_i[trk_ctx_q[t]]) trk_drop_q[t] <= 1'b1;
       end
 
-      if (r_valid_i && r_ready_o) begin
+      if (r_valid_q) begin
         trk_ret_q[r_trk]   <= 1'b1;
-        trk_err_q[r_trk]   <= r_i.resp[1];
-        trk_beat_q[r_i.id] <= trk_beat_q[r_i.id] + 1'b1;
+        trk_err_q[r_trk]   <= r_q.resp[1];
+        trk_beat_q[r_q.id] <= trk_beat_q[r_q.id] + 1'b1;
       end
     end
   end
@@ -656,7 +672,7 @@ module sph_lsq_rdport
 
   // Fields that this port does not read
   logic unused_fields;
-  assign unused_fields = ^{r_i.last, ar_req_sel.early, pick_info.disp, pick_info.epoch,
+  assign unused_fields = ^{r_q.last, ar_req_sel.early, pick_info.disp, pick_info.epoch,
                            ar_arb_credit, xb_arb_credit};
 
 endmodule

@@ -48,6 +48,14 @@ module sph_lsq_rdsort
   typedef logic [PtrW-1:0] ptr_t;
   typedef logic [RamAddrW-1:0] ram_addr_t;
 
+  // Pick the first requester after the last one taken, in turn
+  function automatic logic [NumCtx-1:0] next_after(logic [NumCtx-1:0] request,
+                                                   logic [NumCtx-1:0] after);
+    logic [NumCtx-1:0] from;
+    from = ((request & after) != '0) ? (request & after) : request;
+    return from & ~(from - 1'b1);
+  endfunction
+
   // Sorted group as buffered, lines kept at their sorter slot
   typedef struct packed {
     epoch_t epoch;
@@ -69,6 +77,7 @@ module sph_lsq_rdsort
   // registered as it arrives. A flush drops it here and again at the buffer.
   logic srt_valid_q;
   isc_out_t srt_q;
+  addr_t srt_last_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       srt_valid_q <= 1'b0;
@@ -78,15 +87,29 @@ module sph_lsq_rdsort
   end
 
   always_ff @(posedge clk_i) begin
-    if (srt_valid_i && !srt_i.store) srt_q <= srt_i;
+    if (srt_valid_i && !srt_i.store) begin
+      srt_q      <= srt_i;
+      srt_last_q <= srt_i.max_addr + (srt_i.eew64 ? addr_t'(7) : addr_t'(3));
+    end
   end
 
-  logic  srt_take;
-  ctx_t  srt_ctx;
-  addr_t srt_last;
+  logic srt_take;
+  ctx_t srt_ctx;
   assign srt_ctx  = srt_q.ctx;
-  assign srt_last = srt_q.max_addr + (srt_q.eew64 ? addr_t'(7) : addr_t'(3));
   assign srt_take = srt_valid_q && !flush_i[srt_ctx];
+
+  // Compare the group's range with the entries of every context
+  // The group's context is selected after the compares, to keep its fan-out off the address
+  // compare path.
+  logic [NumCtx-1:0][MoqEntries-1:0] srt_meets;
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      for (int j = 0; j < MoqEntries; j++) begin
+        srt_meets[c][j] = !known_i[c][j]
+            || ((lo_i[c][j] <= srt_last_q) && (srt_q.min_addr < hi_i[c][j]));
+      end
+    end
+  end
 
   // Convert the sorter output
   group_rec_t srt_rec;
@@ -101,26 +124,33 @@ module sph_lsq_rdsort
 
     // Keep the older stores and fences that the group's range may meet
     for (int j = 0; j < MoqEntries; j++) begin
-      srt_rec.blockers[j] = block_i[srt_ctx][srt_tag.moq][j] && (!known_i[srt_ctx][j]
-          || ((lo_i[srt_ctx][j] <= srt_last) && (srt_q.min_addr < hi_i[srt_ctx][j])));
+      srt_rec.blockers[j] = block_i[srt_ctx][srt_tag.moq][j] && srt_meets[srt_ctx][j];
     end
-    srt_rec.words   = '0;
-    srt_rec.heads   = '0;
-    srt_rec.pairs   = '0;
-    srt_rec.follow  = '0;
-    srt_rec.members = '0;
+    srt_rec.heads  = '0;
+    srt_rec.pairs  = '0;
+    srt_rec.follow = '0;
     for (int s = 0; s < SorterWidth; s++) begin
       srt_rec.line[s]  = srt_q.slots[s].addr[AddrW-1:LineOffsetW];
       srt_rec.heads[s] = srt_q.slots[s].line_head;
-      // Merge the words by OR, as every element sits in one slot at most
-      if (srt_q.slots[s].valid) begin
-        srt_rec.words[srt_q.slots[s].elem[GroupIdxW-1:0]] |=
-            srt_q.slots[s].addr[LineOffsetW-1:LineOffsetW-WordIdxW];
-      end
+    end
+
+    // Map slots to element positions by OR trees, as every element sits in one slot at most
+    for (int e = 0; e < SorterWidth; e++) begin
+      group_mask_t at;
+      group_mask_t valid_at;
       for (int t = 0; t < SorterWidth; t++) begin
-        if (srt_q.slots[s].line_members[t]) begin
-          srt_rec.members[s][srt_q.slots[t].elem[GroupIdxW-1:0]] = 1'b1;
+        at[t] = (srt_q.slots[t].elem[GroupIdxW-1:0] == group_idx_t'(e));
+        valid_at[t] = at[t] && srt_q.slots[t].valid;
+      end
+      for (int w = 0; w < WordIdxW; w++) begin
+        group_mask_t word_bit;
+        for (int t = 0; t < SorterWidth; t++) begin
+          word_bit[t] = srt_q.slots[t].addr[LineOffsetW-WordIdxW+w];
         end
+        srt_rec.words[e][w] = |(valid_at & word_bit);
+      end
+      for (int s = 0; s < SorterWidth; s++) begin
+        srt_rec.members[s][e] = |(srt_q.slots[s].line_members & at);
       end
     end
 
@@ -151,8 +181,7 @@ module sph_lsq_rdsort
   group_rec_t [NumCtx-1:0] head_q;
   group_mask_t [NumCtx-1:0] left_q;
   logic [NumCtx-1:0] head_valid_q;
-  logic fetch_valid_q;
-  logic [CtxIdxW-1:0] fetch_ctx_q;
+  logic [NumCtx-1:0] fetch_hot_q;
   logic [CtxIdxW-1:0] fetch_last_q;
 
   group_rec_t ram_rd_data;
@@ -165,7 +194,7 @@ module sph_lsq_rdsort
   logic [NumCtx-1:0] cur_valid;
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      if (fetch_valid_q && fetch_ctx_q == CtxIdxW'(c)) begin
+      if (fetch_hot_q[c]) begin
         cur[c] = ram_rd_data;
         cur_left[c] = ram_rd_data.heads;
         cur_valid[c] = 1'b1;
@@ -265,37 +294,32 @@ module sph_lsq_rdsort
   // Empty heads are read first.
   logic [NumCtx-1:0] fetch_any;
   logic [NumCtx-1:0] fetch_empty;
+  logic [NumCtx-1:0] fetch_pick;
   logic fetch_try;
   logic fetch;
   logic [CtxIdxW-1:0] fetch_ctx;
   always_comb begin
+    logic [NumCtx-1:0] after;
     for (int c = 0; c < NumCtx; c++) begin
       fetch_any[c]   = (stored_q[c] != '0);
       fetch_empty[c] = fetch_any[c] && !cur_valid[c];
+      after[c]       = (CtxIdxW'(c) > fetch_last_q);
     end
-    fetch_try = 1'b0;
+    fetch_try = (fetch_any != '0);
+    fetch_pick = (fetch_empty != '0) ? next_after(fetch_empty, after) :
+        next_after(fetch_any, after);
     fetch_ctx = '0;
-    for (int k = 1; k <= NumCtx; k++) begin
-      logic [CtxIdxW-1:0] c;
-      c = fetch_last_q + CtxIdxW'(k);
-      if (!fetch_try && fetch_empty[c]) begin
-        fetch_try = 1'b1;
-        fetch_ctx = c;
+    ram_rd_addr = '0;
+    for (int c = 0; c < NumCtx; c++) begin
+      if (fetch_pick[c]) begin
+        fetch_ctx   = CtxIdxW'(c);
+        ram_rd_addr = ram_addr_t'({CtxIdxW'(c), rd_ptr_q[c]});
       end
     end
-    for (int k = 1; k <= NumCtx; k++) begin
-      logic [CtxIdxW-1:0] c;
-      c = fetch_last_q + CtxIdxW'(k);
-      if (!fetch_try && fetch_any[c]) begin
-        fetch_try = 1'b1;
-        fetch_ctx = c;
-      end
-    end
-    fetch = fetch_try && !flush_i[fetch_ctx] && (!cur_valid[fetch_ctx] || pop[fetch_ctx]);
+    fetch = fetch_try && ((fetch_pick & ~flush_i & (~cur_valid | pop)) != '0);
   end
 
-  assign ram_rd_en   = fetch_try;
-  assign ram_rd_addr = ram_addr_t'({fetch_ctx, rd_ptr_q[fetch_ctx]});
+  assign ram_rd_en = fetch_try;
 
   sph_ram_1r1w #(
       .Depth      (RamDepth),
@@ -318,12 +342,10 @@ module sph_lsq_rdsort
       rd_ptr_q <= '0;
       stored_q <= '0;
       held_q <= '0;
-      fetch_valid_q <= 1'b0;
-      fetch_ctx_q <= '0;
+      fetch_hot_q <= '0;
       fetch_last_q <= CtxIdxW'(NumCtx - 1);
     end else begin
-      fetch_valid_q <= fetch;
-      if (fetch) fetch_ctx_q <= fetch_ctx;
+      fetch_hot_q <= fetch ? fetch_pick : '0;
       if (fetch_try) fetch_last_q <= fetch_ctx;
       for (int c = 0; c < NumCtx; c++) begin
         logic push;
@@ -364,7 +386,7 @@ module sph_lsq_rdsort
 
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < NumCtx; c++) begin
-      if (fetch_valid_q && fetch_ctx_q == CtxIdxW'(c)) head_q[c] <= ram_rd_data;
+      if (fetch_hot_q[c]) head_q[c] <= ram_rd_data;
     end
   end
 
