@@ -81,11 +81,17 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	$(SLANG) --top sph_vpu -f $(RTL_$*) -f $(MODELS_F) -f $(CHECK_F) -q
 
 # Elaborate both builds under the chip rules
+# A read that can pass the end of a vector fails too, because it leaves the netlist's value free
+# and the equivalence proofs without an answer.
 elab: $(addprefix elab-,$(BUILDS))
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	@echo "elab: $* build"
-	$(ELAB_CMD) $(ELAB_MODELS_FLAG) $(shell cat $(MODELS_F)) -f $(RTL_$*)
+	@mkdir -p $(BUILD)/elab
+	@$(ELAB_CMD) $(ELAB_MODELS_FLAG) $(shell cat $(MODELS_F)) -f $(RTL_$*) > $(BUILD)/elab/$*.log 2>&1; \
+	  status=$$?; cat $(BUILD)/elab/$*.log; [ $$status = 0 ] || exit $$status; \
+	  if grep -q '$(ELAB_PAST_END)' $(BUILD)/elab/$*.log; then \
+	    echo "elab: FAIL, $* build has reads that can pass the end of a vector"; exit 1; fi
 
 # The Verilator runs of one build record line, branch and cover-point coverage as they test
 COVER_BUILD ?= small
