@@ -13,7 +13,7 @@ What is laid out
 
 A block past 40,000 cells is laid out at a reduced size or unit by unit.
 The large build is far past that, and so is the small build: synthesis of
-the whole small build (``make synth-small``) gives 1,837,804 cells, 372,487
+the whole small build (``make synth-small``) gives 1,850,223 cells, 372,997
 of them registers. The small build's register-file banks are 56 words by 64
 bits, under the 4,096 bits from which the RAM wrapper uses a macro, so they
 are built from flops. The small build is therefore laid out unit by unit,
@@ -37,9 +37,9 @@ each unit at the small build's sizes, as a block with its own ports.
    * - ``sph_xlu``
      - 168,734
    * - ``sph_lane_group``
-     - 346,934
+     - 346,759
    * - ``sph_lsq``
-     - 811,560 and 105 register-file macros
+     - 811,898 and 105 register-file macros
 
 The counts come from the synthesis step of ``make pnr-<unit>`` on this
 release's RTL. Every unit, the largest included, is taken whole by
@@ -159,12 +159,13 @@ Results
 -------
 
 The figures below were measured with ``make pnr-<unit>``, one unit at a
-time, on this release's RTL. The last changes to the flow settings (the
-macro halo and the macro phase) reach only units that hold macros, and
-``sph_lsq`` is the only one, so the other seven were not laid out again
-after them. Slacks are in ps. Every unit in the table is
-routed with no DRC violation, has every port constrained and is proved
-equal to its RTL.
+time. This release changed the RTL of ``sph_lane_group`` (through the RAM
+wrapper) and ``sph_lsq`` only, so those two were laid out again on its
+RTL. The other six were not laid out again, because their RTL is
+unchanged. The last changes to the flow settings (the macro halo and the
+macro phase) reach only units that hold macros, and ``sph_lsq`` is the
+only one. Slacks are in ps. Every unit in the table is routed with no DRC
+violation, has every port constrained and is proved equal to its RTL.
 
 .. list-table::
    :header-rows: 1
@@ -212,23 +213,33 @@ equal to its RTL.
      - 12.6
      - Proved
    * - ``sph_lane_group``
-     - 320.7
-     - 57.9
-     - 948.6
-     - 14.2
+     - 366.6
+     - 56.5
+     - 989.1
+     - 7.1
      - Proved
 
 ``sph_lsq`` is not yet laid out. With the macro columns, the 10 um halo
 and the macro pairs on one track phase, its global route has no overflow,
-but the detailed router leaves 1,198 violations after its last round
+but the detailed router leaves 1,182 violations after its last round
 (``make pnr-sph_lsq``). Most are via and end-of-line spacings on V4 and
-M5 at the pin edges of the unmirrored macro columns (559 cut spacing, 360
+M5 at the pin edges of the unmirrored macro columns (567 cut spacing, 347
 end-of-line keep-out). The flow therefore stops before its final report,
 and neither the sign-off timing nor the equivalence check runs. The setup
-slack estimated after global routing is -106 ps at the slow corner, with
-a drain's group address stage still the worst path. Before the pairs
-shared one phase, the same run left 12,574 violations, nearly all at the
-pins of two of the seven pairs.
+slack estimated after global routing is -32 ps at the slow corner, at the
+write data of the read sorter's group RAM. Before the pairs shared one
+phase, the same run left 12,574 violations, nearly all at the pins of two
+of the seven pairs.
+
+The modules of ``sph_lsq`` that held reads past the end of a vector or
+that this release changed for timing (the read port, drain poster,
+crossbar, intake, index reader, read sorter and drain) were each
+synthesized alone with the layout's synthesis step and proved equal to
+their RTL with the same equivalence job as ``make pnr``, run on the
+synthesized netlist outside the make targets, because ``make pnr`` has no
+target for a module below a unit. No read past the end of a vector is left
+to stand in the way of the proof once the unit routes, and ``make elab``
+fails on any new one.
 
 Gate-level tests
 ----------------

@@ -125,21 +125,21 @@ last line returns would need the repair posts that the design review's fix
 for late read errors chose to avoid.
 
 * Fairness (``make fairness``): within 0.1% of each share at weights
-  1:1:2:4 on the load and FMA loop, 0.3% on the throughput loop and 6.2% on
+  1:1:2:4 on the load and FMA loop, 0.5% on the throughput loop and 5.8% on
   the gather kernel, over three 50,000-cycle windows each, with the idle
-  context's share taken up (100.3%, 96.7% and 99.3% of the four-context
+  context's share taken up (102.0%, 99.9% and 99.5% of the four-context
   total), met. With two kernels over two 50,000-cycle windows the target is
   missed. The SEW 32 loop on contexts 0 and 2 against the SEW 64 loop on 1
-  and 3 gives shares of 0.182, 0.091, 0.364 and 0.363 against 0.125, 0.125,
-  0.250 and 0.500 (45.6% off, context 0). Rename grants follow the weights,
+  and 3 gives shares of 0.183, 0.091, 0.363 and 0.363 against 0.125, 0.125,
+  0.250 and 0.500 (46.1% off, context 0). Rename grants follow the weights,
   but a SEW 32 micro-op or beat carries twice the elements. Gathers on 0 and
-  2 against the SEW 64 loop give 0.010, 0.220, 0.014 and 0.756 (94.4% off,
+  2 against the SEW 64 loop give 0.010, 0.220, 0.014 and 0.756 (94.5% off,
   context 2). The read trackers bind there, and a gather brings one element
   per beat where the loop brings eight and also multiplies and stores each.
-* Isolation (``make isolation``): the victim's 99th percentile is 1.50
-  times its unloaded latency (172 against 115 cycles, 1.496 before
-  rounding) beside three contexts of gathers, met with almost no margin, and
-  1.41 times beside strided loads, without a target.
+* Isolation (``make isolation``): the victim's 99th percentile is 1.42
+  times its unloaded latency (165 against 116 cycles) beside three
+  contexts of gathers, met, and 1.36 times beside strided loads (158
+  cycles), without a target.
 * Coalescing (``make coalescing``): 0.800 requests per distinct line on
   both builds (16,547 requests for 20,674 lines in 1,899 groups of 16
   elements), met. A small-build gather forms each group from four index
@@ -175,8 +175,7 @@ both simulators, seed 1.
 Timing
 ------
 
-Unit synthesis at 400 MHz, ASAP7 slow corner, before layout, on this
-release's RTL where a run finished:
+Unit synthesis at 400 MHz, ASAP7 slow corner, before layout:
 
 .. list-table::
    :header-rows: 1
@@ -219,25 +218,26 @@ release's RTL where a run finished:
      - one level of the integer reduction tree, from the level before
      - ``make synth-unit-sph_xlu``
 
-The runs of ``sph_ctu`` and ``sph_isc`` are from before the FP reduction
-tree and the copy slot were merged. The others are on this release's RTL,
-after the timing changes of each unit. Before those changes, run alone, the lane group
-missed by 99 ps at the FMA's leading-zero count, the cross-lane unit by
-412 ps in the fourth FMA stage of a reduction tree node, and the LSQ by
-1,022 ps from the drain's line poster into its group load. A run alone
-gives each input 500 ps of input delay, which paths from the flush, epoch
-and configuration inputs cannot meet, while in the whole build they start
-at a register.
+None of these unit runs was repeated on this release's RTL. Those of
+``sph_lsq`` and ``sph_lane_group`` predate its changes to the load-store
+queue and the RAM wrapper, and those of ``sph_ctu`` and ``sph_isc`` predate
+the FP reduction tree and the copy slot. Before the timing changes of each
+unit, run alone, the lane group missed by 99 ps at the FMA's leading-zero
+count, the cross-lane unit by 412 ps in the fourth FMA stage of a reduction
+tree node, and the LSQ by 1,022 ps from the drain's line poster into its
+group load. A run alone gives each input 500 ps of input delay, which paths
+from the flush, epoch and configuration inputs cannot meet, while in the
+whole build they start at a register.
 
-The whole large build (``make synth``) was synthesized in 9 minutes while
-the machine ran other jobs (4,098,519 cells, 642,395 of them registers,
-697,703 um2 before layout). The run was on this release's RTL but for the
-last change to a drain's group pipeline (``sph_lsq_drain_grp.sv``), which
-registers each element's span position at issue, and was not repeated
-after it. It misses 400 MHz in every unit but the CTU and the
-configuration block. Synthesis reported that the clock
-was out of reach and aimed at what it could reach, so every figure but the
-worst can be pessimistic by up to the worst miss.
+The whole large build (``make synth``) was synthesized on this release's
+RTL (4,160,382 cells, 643,777 of them
+registers, 704,197 um2 before layout). It misses 400 MHz in five units.
+The slacks below are those of the synthesized netlist, timed with wire
+loads by fan-out and before any buffering or sizing repair, and a path
+whose driver has a large fan-out can move by 200 ps or more from one
+synthesis to the next after a change elsewhere. The layout estimate of
+the same run, with wires, clock tree and buffers, misses the clock by
+129 ps.
 
 .. list-table::
    :header-rows: 1
@@ -246,43 +246,44 @@ worst can be pessimistic by up to the worst miss.
      - Worst setup slack (ps)
      - Worst endpoint and its start
    * - ``sph_lsq``
-     - -711
-     - the read sorter's stored count, from its fetch context
+     - -498
+     - a read port's line RAM write enable, from its registered R beat
+   * - ``sph_isc``
+     - -238
+     - a sorter stage's valid, from a drain poster's group pointer
+   * - ``sph_rs_bank``
+     - -209
+     - the load free flags, from an entry's row state
    * - ``sph_lane_group``
-     - -332
+     - -188
      - the rounding register of an FP-to-integer convert, from its shift
        register
-   * - ``sph_rs_bank``
-     - -307
-     - the load free flags, from an entry's row state
    * - ``sph_xlu``
-     - -189
-     - an FP misc node of the reduction tree, from the tree's leaf flags
-   * - ``sph_isc``
-     - -140
-     - a sorter stage register, from a drain's group buffer pointer
+     - -78
+     - an FP misc node of the final fold, from the fold's chain slot
    * - ``sph_issue``
-     - -20
-     - an issue queue entry, from the issue channel
+     - +107
+     - rename's store data wait, from the store data buffer's context
    * - ``sph_cfg``
-     - +274
-     - the APB error flag, from the APB request
+     - +249
+     - the configuration registers, from the APB request
    * - ``sph_ctu``
-     - +498
+     - +422
      - a ROB entry's state, from a lane group's write-back register
 
-The three worst paths start at the read sorter's fetch context and end at
-its stored count (-711 ps) and its group RAM's read address (-650 ps and
--572 ps at the macro's pin). The next are a drain's group buffer pointer
-into the index reader's RAM (-521 ps) and a drain's descriptor into its
-last line, state and address counter (-504 to -473 ps).
+The two worst paths run from a read port's registered R beat, through the
+tracker lookup by ID, to its line RAM's write enable (-498 ps and -471 ps
+at the macro's pin). The next are the configuration block's registers into
+a read port's tracker offsets (-376 ps) and a drain poster's group pointer
+into the store data buffer's read address and the memory-order counts
+(-352 to -345 ps).
 
-The whole small build (``make synth-small``) gives 1,837,804 cells, 372,487
-of them registers, and 300,705 um2. Its index RAMs, banked by row number
+The whole small build (``make synth-small``) gives 1,850,223 cells, 372,997
+of them registers, and 302,060 um2. Its index RAMs, banked by row number
 and built from flops because each bank is under the RAM wrapper's macro
 size, added 62,141 cells and 17,387 registers when they were banked
 (1,814,877 cells against 1,752,736, both on earlier RTL). The small build's worst path
-is the AXI R channel into a read port's line RAM write enable (-460 ps).
+is a drain poster's group pointer into a memory-order count (-336 ps).
 
 Layout
 ------
@@ -292,8 +293,8 @@ Layout
 ``sph_lane_group`` of the small build are routed with no DRC violation,
 meet setup and hold at both corners and are proved equal to their RTL
 (``make pnr-<unit>``). ``sph_lsq`` is not yet laid out: the
-detailed router leaves 1,198 violations at the pin edges of its macros,
-and the setup slack estimated after global routing is -106 ps.
+detailed router leaves 1,182 violations at the pin edges of its macros,
+and the setup slack estimated after global routing is -32 ps.
 The netlist of the whole small build passes ``main_e64_m1`` in the
 simulator and leaves reset with all 12 control outputs known
 (``make gate``).

@@ -1291,26 +1291,26 @@ Seed 1, in the simulator, on this release's RTL: ``make throughput``,
    * - Fairness, four contexts on the load and FMA loop
      - Shares 0.125, 0.125, 0.250 and 0.500, at most 0.1% off. The contexts
        wait at rename for shared RS entries in 66% to 73% of the cycles and
-       for a shared read tracker in 56% to 96% of the port cycles
+       for a shared read tracker in 75% to 95% of the port cycles
      - Met
    * - Fairness, context 3 idle
-     - Shares 0.250, 0.250 and 0.500, 0.0% off. The three commit 100.3% of
+     - Shares 0.250, 0.250 and 0.500, 0.0% off. The three commit 102.0% of
        the four-context total
      - Met
    * - Fairness, four contexts on the throughput loop with its store
        (``kernel=loop``)
-     - At most 0.3% off each share (context 1). With context 3 idle, the
-       three commit 96.7% of the four-context total
+     - At most 0.5% off each share (context 0). With context 3 idle, the
+       three commit 99.9% of the four-context total
      - Met
    * - Fairness, four contexts on gathers (``kernel=gather``)
-     - At most 6.2% off each share (context 1). With context 3 idle, the
-       three commit 99.3% of the four-context total
+     - At most 5.8% off each share (context 1). With context 3 idle, the
+       three commit 99.5% of the four-context total
      - Met
    * - Isolation
-     - Victim 99th percentile 172 cycles against 115 unloaded, 1.50 times
+     - Victim 99th percentile 165 cycles against 116 unloaded, 1.42 times
      - Met
    * - Isolation beside strided loads instead of gathers
-     - Victim 99th percentile 162 cycles against 115 unloaded, 1.41 times
+     - Victim 99th percentile 158 cycles against 116 unloaded, 1.36 times
      - No target
    * - Coalescing, each build
      - 0.800 requests per distinct line, 16,547 ARs for 20,674 lines in
@@ -1318,11 +1318,11 @@ Seed 1, in the simulator, on this release's RTL: ``make throughput``,
      - Met
    * - Fairness, SEW 32 loop on contexts 0 and 2 against SEW 64 on 1 and 3
        (``perf_mixed_sew``)
-     - Shares 0.182, 0.091, 0.364 and 0.363, up to 45.6% off (context 0)
+     - Shares 0.183, 0.091, 0.363 and 0.363, up to 46.1% off (context 0)
      - Missed
    * - Fairness, gathers on contexts 0 and 2 against the SEW 64 loop on 1
        and 3 (``perf_mixed_gather``)
-     - Shares 0.010, 0.220, 0.014 and 0.756, up to 94.4% off (context 2)
+     - Shares 0.010, 0.220, 0.014 and 0.756, up to 94.5% off (context 2)
      - Missed
 
 The mixed cases miss because the weights count grants, not elements. Rename
@@ -1331,10 +1331,10 @@ whatever the number of elements they carry. In ``perf_mixed_sew`` every
 context waits for shared RS entries and read trackers, and the contexts
 dispatch in 5.4%, 5.4%, 10.8% and 21.5% of the cycles, which is 1:1:2:4. A
 SEW 32 micro-op or beat carries twice the elements of a SEW 64 one, so the
-shares come out at 2:1:4:4, with the SEW 32 contexts 45.6% over their weight
+shares come out at 2:1:4:4, with the SEW 32 contexts 46.1% over their weight
 and the SEW 64 contexts 27% under it. In ``perf_mixed_gather`` the read
 trackers bind. Contexts 0 and 1 hold about the same number of trackers (15.6
-and 15.0), but a gather brings one element per beat, while the loop brings
+and 15.1), but a gather brings one element per beat, while the loop brings
 eight and also multiplies and stores each of them, so it commits about 23
 times as many element-operations per tracker. The gather micro-ops keep
 their RS entries while they wait for their lines, and the gather contexts
