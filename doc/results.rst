@@ -44,9 +44,9 @@ Mutants
 ``dv/mutants/table.tsv`` lists deliberate test bugs. Each of the eight units
 has at least three rows. Rows M39 and M55 are proved equivalent to the RTL
 with eqy, which ``make mutants`` runs for them. In the last run before this
-release landed (in CI, with the other lanes beside it) 44 of the 49 rows
-were killed, M39 and M55 were proved equivalent, M36 is waived, and M40 and
-M43 survived. No run reached the 1,800 s wall-clock limit. A row whose mutant
+release landed (in CI, with the other lanes beside it) 45 of the 49 rows
+were killed, M39 and M55 were proved equivalent, M36 is waived, and M43
+survived. No run reached the 1,800 s wall-clock limit. A row whose mutant
 survives its test and has no killing test yet is listed in
 ``dv/tests/known_issues.txt`` with its id and does not fail CI. Four rows of the
 lane group's FMA left the table because their lines are gone, two when the
@@ -150,11 +150,9 @@ Unordered FP reductions
 -----------------------
 
 ``xlu_fredusum_latency`` times ``vfredusum``, ``vfredmin`` and ``vfredmax``
-at LMUL 8 and VLMAX against the 200-cycle bound of the specification. Both
-builds ran it in the simulator (``make test-sim-small`` and
-``make test-sim-large`` with that test), and the small build also ran it in
-Verilator (``make test-verilator-small``). The table gives the range over
-both simulators, seed 1.
+at LMUL 8 and VLMAX against the 200-cycle bound of the specification. The
+figures come from the last CI run before this release landed, which ran
+the large build in the simulator and the small build in Verilator, seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -165,11 +163,11 @@ both simulators, seed 1.
      - Behind an older ``vfredosum``
    * - Small (128 and 256 elements)
      - 154 to 155 cycles
-     - 110 to 125 cycles
+     - 120 to 125 cycles
      - 163 cycles
    * - Large (512 and 1,024 elements)
      - 166 to 167 cycles
-     - 117 to 129 cycles
+     - 131 to 137 cycles
      - 175 cycles
 
 Timing

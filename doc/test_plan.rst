@@ -374,8 +374,8 @@ line out of the read burst of the first line.
 on the small build (seeds 1 and 2 each). Against mutant M40, whose bank marks
 the other rows of the index register ready when a row event meets the
 allocation, the first gather never issued with 24 rounds on the large build,
-and the watchdog ended the run. With the 8 rounds that the large build now
-runs, the mutant survives (seed 1), so M40 is listed as a known issue.
+and the watchdog ended the run. The large build now runs 8 rounds, and on
+this release's RTL the test kills M40 with those too (seed 1).
 
 Cross-lane tests
 ----------------
@@ -610,9 +610,9 @@ On this release's RTL the small build in the simulator (seed 1) passes
 ``fault_mid_vector``. ``merge_elemops`` passes in the simulator on both
 builds (seed 1), now that the second micro-op of each merge counts nothing
 in ELEMOPS. ``sorter_hold_rate`` passes on the large build in the
-simulator (1.659 AR per cycle beside the held scatter against 1.661 alone,
-99.8%) and misses its ``gather_rate`` check on the small build (56.6% in
-Verilator, 58.1% in the simulator), a listed known issue. The large build
+simulator (1.654 AR per cycle beside the held scatter, 98.4% of the rate
+alone) and misses its ``gather_rate`` check on the small build (53.3% in
+Verilator), a listed known issue. The large build
 and the other seeds run in CI.
 The ``fred_random`` and ``fred_two_ctx`` results above were taken while the
 model added ``vfredusum`` in element order, before the tree order, and have
